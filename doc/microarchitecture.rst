@@ -1,0 +1,171 @@
+Accordion-FEC microarchitecture
+===============================
+
+The receive path is a fixed pipeline in which only the key-equation solver
+has a variable delay. Every word is scheduled from its virtual start V, so the
+Chien search of a word starts at ``V + K_CHIEN`` and its output at
+``V + LATENCY`` whatever the code or the error count. This page describes the
+units, the records that pass between them and the cycle budget that ties them
+together. Port-level behaviour is in the interface specification.
+
+Units
+-----
+
+============== ===============================================================
+Module         Job
+============== ===============================================================
+acf_ingress    input register, framing from the active code, code switch at
+               SOC, pad lanes, erasure list, word descriptor, row addresses
+acf_compact    prefix-count compaction of marked lanes (erasures, roots)
+acf_syndrome   2*T_MAX syndromes by Horner over beats, pad correction
+acf_solver     16-word input queue, two engines issued in order, locator
+               buffer of 64 slots
+acf_ribm       one inversionless reformulated Berlekamp-Massey engine
+acf_chien      locator and evaluator at LANES positions per beat, roots
+               compacted into the Forney queue, root count check
+acf_forney     64-entry queue, four lanes, error rows
+acf_corrector  delay and error buffers, word schedule, output and status
+acf_encoder    systematic encoder with its own schedule and buffer
+acf_regs       APB4 registers, code shadows, counters, histogram
+acf_ram_1r1w   RAM wrapper, register-file macros above 4,096 bits
+============== ===============================================================
+
+Shared definitions live in two include files: ``acf_gf.vh`` (field
+arithmetic as functions, usable at elaboration and in logic) and
+``acf_defs.vh`` (derived sizes, timeline offsets and record layouts).
+
+Timebase and timeline
+---------------------
+
+Ingress runs a free-running 8-bit cycle counter, ``ing_ts_now``. A beat on
+the input port in the cycle where the counter reads c has arrival time c. All
+schedules compare against the counter modulo 256, which is safe because no
+word waits longer than about 120 cycles.
+
+The timeline for a word with virtual start V and k beats, in counter cycles,
+is the contract between units:
+
+===================================== =======================================
+Event                                 Cycle
+===================================== =======================================
+row of beat b written to delay buffer arrival + 1
+syndrome record (complete word)       E + SYN_DELAY (E + 4)
+syndrome record (cut word)            E + 5 (the cutting SOC is at E + 1)
+locator buffer slot written           before V + K_CHIEN
+Chien reads the slot                  V + K_CHIEN
+roots of beat b pushed to Forney      at most V + K_CHIEN + b + CHIEN_PUSH
+verdict strobe                        at most V + LATENCY - 3
+error row of beat b written           at most V + LATENCY + b - 3
+delay and error rows of beat b read   V + LATENCY + b - READ_LEAD
+output beat b                         V + LATENCY + b
+correct-mode status                   V + LATENCY + k + 1
+===================================== =======================================
+
+With the default parameters ``K_CHIEN`` = 66 and ``LATENCY`` = 95. Both are
+computed in ``acf_defs.vh``: K_CHIEN covers the 17 beats of the longest word,
+4 cycles to the syndrome record, 31 cycles of engine load and iterations, 13
+cycles of queueing under mixed codes and 2 cycles of locator buffer write and
+read. LATENCY adds 4 cycles of Chien evaluation and compaction, 17 cycles of
+Forney queue backlog (60 roots through four lanes, with row boundaries), 5
+cycles of Forney lane and row write and 3 cycles of buffer read and output.
+
+Records
+-------
+
+Word descriptor (``WD_*`` fields, ``WD_W`` bits), built by ingress when a word
+ends and carried with the word to every later unit:
+
+========= ================================================================
+Field     Meaning
+========= ================================================================
+SEQ       word sequence number, modulo 128
+VTS       virtual start V, counter value
+K         beats received
+ROW       delay-buffer row of beat 0 (beat b is at ROW + b modulo 128)
+N, T, LIM code of the word
+DET       detect-only mode
+B, PAD    beats of the code and pad lanes of its last beat
+CUT       cut by an early SOC
+F         erasures on non-pad lanes, saturating at 2*T_MAX + 1
+ITER      the word goes through the solver: correct mode, not cut, F <= 2T
+SLOT      locator buffer slot, allocated in order to iterated words only
+========= ================================================================
+
+Erasure list: ``NSYN`` entries of ``SYM_W`` bits. Entry j is
+``X_j = alpha^d_j`` for the j-th erased position in word order, where d_j is
+its degree ``n - 1 - p``. Entries at and past F are zero.
+
+Syndromes: ``NSYN`` entries. Entry j is ``S_j = r(alpha^(FCR+j))``, with the
+pad lanes excluded and the degree convention of the interface specification.
+Entries j >= 2t of the word are computed too and ignored downstream. The
+record's zero flag says that ``S_0 .. S_2t-1`` are all zero.
+
+Locator buffer entry (``LB_*`` fields, ``LB_W`` bits):
+
+===== =====================================================================
+Field Meaning
+===== =====================================================================
+LAM   errata locator Lambda_0 .. Lambda_NSYN, scaled by any non-zero
+      constant, with Lambda(X_j^-1) = 0 at every errata position
+OMG   high-part evaluator H_0 .. H_NSYN-1 left by the engine; for a
+      decodable word it satisfies Lambda(x) S(x) = Omega(x) + x^2t H(x)
+      with deg Omega < 2t and S(x) = sum of S_j x^j for j < 2t
+LEN   BM length L
+OK    deg Lambda = L, deg H < L (H = 0 passes), 2L - F <= 2 LIM
+===== =====================================================================
+
+The error value at a root with degree d and ``X = alpha^d`` is
+``e = X^-(FCR+2t) * H(X^-1) / Lambda_odd(X^-1)``, where ``Lambda_odd`` is the
+sum of the odd-degree terms of Lambda.
+
+Forney queue entry (``FE_*`` fields, ``FE_W`` bits), one per root found on a
+valid lane: LANE, DEG (degree d), OMG (``H(X^-1)``) and ODD
+(``Lambda_odd(X^-1)``). Entries of one beat are pushed together with the
+beat's row and the word's t.
+
+Unit interfaces
+---------------
+
+Ingress to corrector, in the cycle after arrival: ``ing_row_wr_s1`` with the
+row address, data, first-beat flag, detect-only flag and arrival time. Every
+accepted beat is written once, in order. Stray beats are not written.
+
+Ingress to syndrome, two cycles after arrival: ``ing_beat_valid_s2`` with
+first-beat flag and data, pad lanes zeroed. ``ing_wend_valid_s2`` carries the
+descriptor and erasure list of a word that ends. For a complete word it is in
+the same cycle as the word's last beat. For a cut word it is in the cycle of
+the cutting SOC's beat. The syndrome unit returns ``syn_rec_*`` exactly two
+cycles after ``in_wend_valid``, with the syndromes of the beats since the
+last first beat when the word is complete.
+
+Syndrome record consumers: the solver queues iterated words, the Chien unit
+keeps the descriptor of iterated words in its own schedule, and the
+corrector stores every descriptor in its word schedule with the zero flag.
+
+Solver: issues queued words in order to a free engine (the lower engine when
+both are free), runs exactly 2t iterations and writes the result into the
+word's slot through one write port, the older word first when both engines
+finish together. The locator buffer read port (``chn_lb_rd_en``,
+``chn_lb_rd_slot``) returns the entry and a written flag one cycle later and
+clears the flag.
+
+Chien: at ``V + K_CHIEN`` reads the slot of the oldest scheduled word,
+evaluates beat b of the word no later than ``V + K_CHIEN + b + CHIEN_PUSH``,
+pushes the roots found on valid lanes (``chn_fq_*``), counts them, and at
+the end of the word sends ``chn_vrd_*`` with
+``ok = written && OK && roots == L``.
+
+Forney: drains four entries per cycle, never across a row boundary in one
+cycle, and writes each error row that has roots once, in order, at most one
+row per cycle (``fny_err_*``). Rows without roots are not written.
+
+Corrector: owns the delay buffer, the error buffer with one valid bit per
+row (set by a Forney write, cleared by an ingress write of the same row) and
+the word schedule of 128 descriptors, verdicts and zero flags indexed by
+SEQ. It reads beat b at ``V + LATENCY + b - READ_LEAD``, applies the error
+row when the word's verdict is ok and the row is valid, and drives the output
+and status of the interface specification. Changed symbols and bits are
+counted on the applied error rows.
+
+Encoder: a second syndrome instance, an evaluator chain, the per-(t, i) table
+and a 32-row output buffer, scheduled from V with ``ENC_LATENCY``.

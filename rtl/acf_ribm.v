@@ -1,0 +1,2 @@
+module acf_ribm ();
+endmodule

@@ -1,0 +1,68 @@
+// One-read one-write RAM with a registered read port.
+// Arrays over MACRO_MIN_BITS are tiled from 128x64 register-file macros,
+// smaller ones are flops. Read and write of one row in one cycle return
+// the old contents. Contents are not reset.
+module acf_ram_1r1w #(
+    parameter integer WIDTH = 64,
+    parameter integer DEPTH = 128,
+    parameter integer ADDR_W = 7,
+    parameter integer MACRO_MIN_BITS = 4096
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+  localparam integer MACRO_ROWS = 128;
+  localparam integer MACRO_BITS = 64;
+  localparam integer MACRO_ADDR_W = 7;
+  localparam integer COLS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
+  localparam integer USE_MACRO = ((WIDTH * DEPTH) > MACRO_MIN_BITS) && (DEPTH <= MACRO_ROWS);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      wire [COLS*MACRO_BITS-1:0] wr_data_padded;
+      wire [COLS*MACRO_BITS-1:0] rd_data_padded;
+      wire [MACRO_ADDR_W-1:0] wr_addr_macro;
+      wire [MACRO_ADDR_W-1:0] rd_addr_macro;
+
+      assign wr_data_padded = {{(COLS * MACRO_BITS - WIDTH) {1'b0}}, wr_data};
+      assign wr_addr_macro  = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      assign rd_addr_macro  = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      assign rd_data        = rd_data_padded[WIDTH-1:0];
+
+      genvar col;
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .rclk(clk),
+            .wclk(clk),
+            .ren_in(rd_en),
+            .wen_in(wr_en),
+            .raddr_in(rd_addr_macro),
+            .waddr_in(wr_addr_macro),
+            .wdata_in(wr_data_padded[col*MACRO_BITS+:MACRO_BITS]),
+            .wmask_in({MACRO_BITS{1'b1}}),
+            .rdata_out(rd_data_padded[col*MACRO_BITS+:MACRO_BITS])
+        );
+      end
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_q;
+
+      always @(posedge clk) begin
+        if (wr_en) mem[wr_addr] <= wr_data;
+      end
+
+      always @(posedge clk) begin
+        if (rd_en) rd_data_q <= mem[rd_addr];
+      end
+
+      assign rd_data = rd_data_q;
+    end
+  endgenerate
+
+endmodule
