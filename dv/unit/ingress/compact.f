@@ -1,0 +1,3 @@
+// Compaction network testbench
+../../../rtl/acf_compact.v
+tb_compact.sv
