@@ -21,7 +21,7 @@ module acf_ram_1r1w #(
   localparam integer MACRO_BITS = 64;
   localparam integer MACRO_ADDR_W = 7;
   localparam integer COLS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
-  localparam integer USE_MACRO = ((WIDTH * DEPTH) > MACRO_MIN_BITS) && (DEPTH <= MACRO_ROWS);
+  localparam USE_MACRO = ((WIDTH * DEPTH) > MACRO_MIN_BITS) && (DEPTH <= MACRO_ROWS);
 
   generate
     if (USE_MACRO) begin : g_macro
@@ -34,6 +34,10 @@ module acf_ram_1r1w #(
       assign wr_addr_macro  = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
       assign rd_addr_macro  = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
       assign rd_data        = rd_data_padded[WIDTH-1:0];
+
+      // Spare columns of the last macro are written as zero and never read
+      wire unused_spare;
+      assign unused_spare = ^rd_data_padded;
 
       genvar col;
       for (col = 0; col < COLS; col = col + 1) begin : g_col
