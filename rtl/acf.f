@@ -9,5 +9,6 @@ acf_chien.v
 acf_forney.v
 acf_corrector.v
 acf_encoder.v
+acf_reg_counter.v
 acf_regs.v
 acf_top.v
