@@ -146,7 +146,9 @@ Word status
 Every word, cut words included, produces exactly one status transfer with
 ``rx_sts_valid``, in word order. For a correct-mode word the status comes
 exactly 2 cycles after its last output beat. For a detect-only word it comes
-at most 4 cycles after its last output beat. A status can come after the next
+at most 4 cycles after its last output beat. A cut detect-only word is known
+to have ended only when the cutting SOC arrives, so its status comes at most 5
+cycles after that SOC beat if this is later. A status can come after the next
 word's first beat.
 
 ===================== =======================================================
@@ -229,8 +231,9 @@ Writes to read-only registers are ignored without an error. ``pstrb`` masks
 bytes of writable registers, and a code register write applies the bytes given
 on top of the register's current value before the legality check. Counters are
 48 bits wide and read as a low word and a high word (bits 47:32). Reading the
-low word captures the whole counter, and the following read of the high word
-returns the captured upper bits.
+low word captures the whole counter into one capture register shared by all
+counters, and a read of any high word returns the upper bits captured by the
+most recent low-word read. Address bits 1:0 are ignored.
 
 ======= ============ ====== ==================================================
 Offset  Name         Access Contents

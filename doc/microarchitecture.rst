@@ -111,7 +111,8 @@ OMG   high-part evaluator H_0 .. H_NSYN-1 left by the engine; for a
       decodable word it satisfies Lambda(x) S(x) = Omega(x) + x^2t H(x)
       with deg Omega < 2t and S(x) = sum of S_j x^j for j < 2t
 LEN   BM length L
-OK    deg Lambda = L, deg H < L (H = 0 passes), 2L - F <= 2 LIM
+OK    deg Lambda = L and 2L - F <= 2 LIM (deg H < L follows from
+      deg Lambda = L, because S is cut to 2t terms)
 ===== =====================================================================
 
 The error value at a root with degree d and ``X = alpha^d`` is
@@ -142,12 +143,23 @@ Syndrome record consumers: the solver queues iterated words, the Chien unit
 keeps the descriptor of iterated words in its own schedule, and the
 corrector stores every descriptor in its word schedule with the zero flag.
 
+Code switch: ``ing_code_take`` is asserted in the port cycle of the SOC beat
+that takes the pending code, and ``ing_code_active`` follows one cycle later.
+The register block clears its pending flag at the end of that cycle unless a
+legal write completes in the same cycle, in which case the new code stays
+pending. Ingress reads ``reg_rx_pend_*`` combinationally in the port cycle, so
+they must come straight from flops.
+
 Solver: issues queued words in order to a free engine (the lower engine when
 both are free), runs exactly 2t iterations and writes the result into the
 word's slot through one write port, the older word first when both engines
-finish together. The locator buffer read port (``chn_lb_rd_en``,
-``chn_lb_rd_slot``) returns the entry and a written flag one cycle later and
-clears the flag.
+finish together. A record at cycle R that finds a free engine loads it in R
+through a bypass, iterates in R+1 to R+2t, forms the verdict in R+2t+1 and
+writes the slot in R+2t+2. A 17-beat word with no wait is written at V + 52,
+and the worst mixed-code sequence found writes at V + 59. The locator buffer
+read port (``chn_lb_rd_en``, ``chn_lb_rd_slot``) returns the entry and a
+written flag one cycle later and clears the flag. A read and a write of one
+slot in the same cycle return the old entry with the flag clear.
 
 Chien: at ``V + K_CHIEN`` reads the slot of the oldest scheduled word,
 evaluates beat b of the word no later than ``V + K_CHIEN + b + CHIEN_PUSH``,
