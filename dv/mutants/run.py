@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Run the mutant table: each fault on its own copy of the sources."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = pathlib.Path(__file__).resolve().parent
+
+# Left out of every mutant folder
+SKIPPED = {"build", ".git"}
+
+
+def copy_sources(root, target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for source in root.iterdir():
+        if source.name in SKIPPED:
+            continue
+        if source.is_dir():
+            shutil.copytree(source, target / source.name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, target / source.name)
+
+
+def apply_fault(row, target):
+    """Edit the copy. Returns a note, or None when the old line is gone."""
+    path = target / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    note = "in place"
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+        note = f"moved to line {number}"
+    text = lines[number - 1]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return note
+
+
+def run_make(folder, targets, wall, extra):
+    """Run make in folder. Returns the exit code, or None after a time-out."""
+    command = ["make", "--no-print-directory", "-C", str(folder), *targets, *extra]
+    with open(folder / "make.log", "a") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=wall)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def run_test(folder, test, wall, watchdog):
+    """Verdict of one test in a prepared folder: pass, fail, no build, timeout or not run."""
+    extra = [f"WATCHDOG={watchdog}"] if watchdog else []
+    if run_make(folder, [f"build-{test}"], wall, []) != 0:
+        return "no build"
+    status = run_make(folder, [f"test-{test}"], wall, extra)
+    if status is None:
+        return "timeout"
+    result = folder / "build" / "test" / f"{test}.result"
+    if not result.exists():
+        return "not run"
+    verdict = result.read_text().split(maxsplit=1)[0]
+    return {"PASS": "pass", "FAIL": "fail"}.get(verdict, "not run")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=str(ROOT), help="repository to copy")
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--out", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--wall", type=int, default=1800, help="seconds per build or test")
+    parser.add_argument("--watchdog", default="", help="simulated time limit per test")
+    parser.add_argument("--units", default="", help="comma list of units to run")
+    parser.add_argument("--ids", default="", help="comma list of mutant ids to run")
+    args = parser.parse_args()
+
+    root = pathlib.Path(args.root).resolve()
+    out = pathlib.Path(args.out).resolve()
+    table = pathlib.Path(args.table)
+    if not table.exists():
+        sys.exit(f"mutants: no table {table}")
+    with table.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units.split(",")]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if not rows:
+        sys.exit("mutants: no rows selected")
+
+    # Every named test must pass on the unchanged sources first
+    tests = sorted({row["test"] for row in rows if row["test"] != "-"})
+    baseline = {}
+    for test in tests:
+        folder = out / "base" / test
+        copy_sources(root, folder)
+        baseline[test] = run_test(folder, test, args.wall, args.watchdog)
+        print(f"base {test}: {baseline[test]}", flush=True)
+
+    def run_row(row):
+        if row["test"] == "-":
+            return row, "no test", ""
+        if baseline[row["test"]] != "pass":
+            return row, "base fails", ""
+        folder = out / row["id"]
+        copy_sources(root, folder)
+        note = apply_fault(row, folder)
+        if note is None:
+            return row, "line gone", ""
+        verdict = run_test(folder, row["test"], args.wall, args.watchdog)
+        outcome = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
+        return row, outcome, note
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, note in pool.map(run_row, rows):
+            if outcome == "survived" and row.get("waiver", "-") not in ("", "-"):
+                outcome = "waived"
+            print(f"{row['id']} {row['unit']} {row['kind']} {row['operator']}: {outcome}", flush=True)
+            results.append((row, outcome, note))
+
+    out.mkdir(parents=True, exist_ok=True)
+    with (out / "results.tsv").open("w") as handle:
+        handle.write("id\tunit\tkind\toperator\ttest\toutcome\tnote\n")
+        for row, outcome, note in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{row['test']}\t{outcome}\t{note}\n")
+
+    counts = {}
+    for _, outcome, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    killed = counts.get("killed", 0)
+    survived = counts.get("survived", 0)
+    waived = counts.get("waived", 0)
+    other = len(results) - killed - survived - waived
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {other} without verdict")
+    for outcome in sorted(set(counts) - {"killed", "survived", "waived"}):
+        print(f"mutants: {counts[outcome]} {outcome}")
+    if waived > 2:
+        print("mutants: more than two survivors are waived")
+    sys.exit(1 if survived or other or waived > 2 else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,19 @@
+`verilator_config
+
+// The shared include file defines every derived width, depth and offset of
+// the block, and each unit reads only the few it needs. The -match keeps
+// the waiver on the included file, where a plain -file waiver is lost.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/acf_defs.vh" -match "*"
+
+// Every unit takes the whole build parameter list so that the top level
+// passes it alike to each. A unit reads only the field constant and the
+// feature switches that concern it.
+lint_off -rule UNUSEDPARAM -file "*rtl/acf_*.v" -match "*'FCR'"
+lint_off -rule UNUSEDPARAM -file "*rtl/acf_*.v" -match "*'ERASURE_EN'"
+lint_off -rule UNUSEDPARAM -file "*rtl/acf_*.v" -match "*'ENCODER_EN'"
+lint_off -rule UNUSEDPARAM -file "*rtl/acf_*.v" -match "*'DETECT_EN'"
+lint_off -rule UNUSEDPARAM -file "*rtl/acf_*.v" -match "*'HISTOGRAM_EN'"
+
+// The register-file macros are 64 bits wide, so a RAM whose width is not a
+// multiple of 64 leaves the top bits of its last macro column unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/acf_ram_1r1w.v" -match "*'rd_data_padded'*"
