@@ -148,12 +148,17 @@ module tb_compact;
 
   initial begin
     int total;
+    int failed_cases;
     wait (done[0] && done[1] && done[2] && done[3] && done[4] && done[5]);
     total = 0;
-    foreach (errors[i]) total += errors[i];
+    failed_cases = 0;
+    foreach (errors[i]) begin
+      total += errors[i];
+      if (errors[i] != 0) failed_cases++;
+    end
     $display("tb_compact: %0d errors", total);
-    if (total == 0) $display("PASS");
-    else $error("FAIL: %0d errors", total);
+    $display("tb_compact: %0d passed, %0d failed", $size(errors) - failed_cases, failed_cases);
+    if (total != 0) $error("FAIL: %0d errors", total);
     $finish;
   end
 

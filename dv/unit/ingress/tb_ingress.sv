@@ -647,8 +647,8 @@ module tb_ingress;
       if (ERASURE_EN != 0 && n_pad_erased == 0) fail("no erasure flag on a pad lane");
     end
 
-    if (errors == 0) $display("PASS");
-    else $error("FAIL: %0d errors", errors);
+    $display("tb_ingress: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $error("FAIL: %0d errors", errors);
     $finish;
   end
 

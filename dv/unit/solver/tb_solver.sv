@@ -394,8 +394,8 @@ module tb_solver;
       errors++;
     end
     $display("tb_solver: %0d repeated reads, %0d double finishes in sequence 3", rereads, double_finish);
+    $display("tb_solver: %0d passed, %0d failed", checked - errors, errors);
     if (errors != 0) $fatal(1, "tb_solver: FAIL, %0d errors in %0d words", errors, checked);
-    $display("tb_solver: PASS, %0d words checked", checked);
     $finish;
   endtask
 
