@@ -184,6 +184,10 @@ the erased positions.
   bit-exact as received, with ``rx_out_poison`` high on every beat and
   ``rx_sts_uncorr`` set.
 
+Note that the radius counts erasures whether or not the erased symbols are
+wrong. A word with ``2*limit < f <= 2t`` is therefore uncorrectable even when
+it arrived clean, and with limit 0 any erasure makes a word uncorrectable.
+
 Since both outcomes of the second case are bounded-distance decoding, the
 result is unique: there is at most one codeword within the radius, and the
 word is corrected exactly when one exists. A reference model decoding to the

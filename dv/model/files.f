@@ -1,0 +1,2 @@
+acf_model_pkg.sv
+tb_model.sv
