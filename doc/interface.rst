@@ -30,7 +30,7 @@ HISTOGRAM_EN   1         errors-per-word histogram present
 The shipped builds are the default and the build with the four features
 removed. Derived figures used below are ``B_MAX = ceil(N_MAX/LANES)`` (17),
 ``LATENCY`` (95 cycles in the default build), ``D_BYPASS`` (4 cycles) and
-``ENC_LATENCY = B_MAX + 3`` (20 cycles).
+``ENC_LATENCY = B_MAX + 3`` (20 cycles, and never below 10 in small builds).
 
 Ports
 -----

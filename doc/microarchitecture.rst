@@ -179,5 +179,14 @@ row when the word's verdict is ok and the row is valid, and drives the output
 and status of the interface specification. Changed symbols and bits are
 counted on the applied error rows.
 
-Encoder: a second syndrome instance, an evaluator chain, the per-(t, i) table
-and a 32-row output buffer, scheduled from V with ``ENC_LATENCY``.
+Encoder: framing and code switch (``acf_enc_frame``), a second syndrome
+instance over the message with parity and pad lanes zeroed, the evaluator
+chain with the per-(t, i) scaling and the pad rotation (``acf_enc_parity``),
+and the schedule with a 32-row output buffer (``acf_enc_out``). The framing
+sees a word end at E + 1 and the syndromes arrive at E + 4. The chain runs in
+11 register groups of two or three stages, and the parity tail register is
+loaded at E + ENC_LATENCY - 2 and held for beats B - 2 and B - 1. The next
+complete word ends at least two cycles later, so the tail is never
+overwritten early. Buffer reads start two cycles before each output beat, and
+beat b of a word leaves at V + ENC_LATENCY + b. ``enc_code_take`` is asserted
+in the SOC's own port cycle, as on the receive side.

@@ -8,6 +8,9 @@ acf_solver.v
 acf_chien.v
 acf_forney.v
 acf_corrector.v
+acf_enc_frame.v
+acf_enc_parity.v
+acf_enc_out.v
 acf_encoder.v
 acf_reg_counter.v
 acf_regs.v

@@ -42,7 +42,7 @@ localparam integer FORNEY_DELAY = 5;
 localparam integer READ_LEAD = 2;
 localparam integer LATENCY = K_CHIEN + CHIEN_PUSH + FQ_BACKLOG + FORNEY_DELAY + READ_LEAD + 1;
 localparam integer D_BYPASS = 4;
-localparam integer ENC_LATENCY = B_MAX + 3;
+localparam integer ENC_LATENCY = (B_MAX + 3 > 10) ? B_MAX + 3 : 10;
 
 // Code word: n, t, limit, detect-only
 localparam integer CD_N = 0;

@@ -5,7 +5,8 @@ module tb_encoder #(
     parameter integer T_MAX = 15,
     parameter integer N_MAX = 544,
     parameter integer FIELD_POLY = 'h409,
-    parameter integer FCR = 0
+    parameter integer FCR = 0,
+    parameter integer ENCODER_EN = 1
 );
 
   `include "acf_defs.vh"
@@ -33,7 +34,8 @@ module tb_encoder #(
       .T_MAX(T_MAX),
       .N_MAX(N_MAX),
       .FIELD_POLY(FIELD_POLY),
-      .FCR(FCR)
+      .FCR(FCR),
+      .ENCODER_EN(ENCODER_EN)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -67,6 +69,13 @@ module tb_encoder #(
   logic [N_W-1:0] active_n;
   logic [T_W-1:0] active_t;
 
+  // Both zero in a build without the encoder
+  logic [CODE_W-1:0] active_code;
+  logic take_expected;
+
+  assign active_code   = (ENCODER_EN != 0) ? {{(CODE_W - CD_LIM) {1'b0}}, active_t, active_n} : '0;
+  assign take_expected = (ENCODER_EN != 0) && tx_in_valid && tx_in_soc && reg_tx_pend_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_tx_pend_valid <= 1'b0;
@@ -80,7 +89,7 @@ module tb_encoder #(
       end else if (enc_code_take) begin
         reg_tx_pend_valid <= 1'b0;
       end
-      if (tx_in_valid && tx_in_soc && reg_tx_pend_valid) begin
+      if (take_expected) begin
         active_n <= reg_tx_pend_code[CD_N+:N_W];
         active_t <= reg_tx_pend_code[CD_T+:T_W];
       end
@@ -121,6 +130,7 @@ module tb_encoder #(
   bit exp_cut[int unsigned];
   int errors = 0;
   int beats_checked = 0;
+  int checks = 0;
   int words_complete = 0;
   int words_cut = 0;
   int strays = 0;
@@ -138,6 +148,7 @@ module tb_encoder #(
         errors++;
       end
     end else if (monitor_on) begin
+      checks++;
       if (exp_data.exists(cycle)) begin
         beats_checked++;
         if (!enc_out_valid || enc_out_soc !== exp_soc[cycle] || enc_out_cut !== exp_cut[cycle]) begin
@@ -168,12 +179,13 @@ module tb_encoder #(
   // Code readback and take
   always @(negedge clk) begin
     if (rst_n) begin
-      if (enc_code_active !== {{(CODE_W - CD_LIM) {1'b0}}, active_t, active_n}) begin
+      checks++;
+      if (enc_code_active !== active_code) begin
         $error("cycle %0d: active code %h, expected n %0d t %0d", cycle, enc_code_active, active_n,
                active_t);
         errors++;
       end
-      if (enc_code_take !== (tx_in_valid && tx_in_soc && reg_tx_pend_valid)) begin
+      if (enc_code_take !== take_expected) begin
         $error("cycle %0d: code take %b", cycle, enc_code_take);
         errors++;
       end
@@ -214,6 +226,7 @@ module tb_encoder #(
                              input bit cut);
     int unsigned start;
     start = last_cycle - beats.size() + 1 + ENC_LATENCY;
+    if (ENCODER_EN == 0) return;
     for (int b = 0; b < beats.size(); b++) begin
       if (exp_data.exists(start + b)) begin
         $error("testbench schedules two beats in cycle %0d", start + b);
@@ -379,15 +392,16 @@ module tb_encoder #(
         errors++;
       end
     end
-    if (words_complete < word_n.size() / 2 || words_cut == 0 || strays == 0) begin
+    if (words_complete < word_n.size() / 2 || words_cut == 0 || strays == 0 ||
+        (ENCODER_EN != 0 && beats_checked == 0)) begin
       $error("too few cases: %0d complete, %0d cut, %0d stray", words_complete, words_cut, strays);
       errors++;
     end
     $display(
         "tb_encoder: %0d beats checked, %0d complete words of %0d codes, %0d cut, %0d stray beats, %0d code takes, %0d errors",
         beats_checked, words_complete, code_done.size(), words_cut, strays, takes, errors);
-    if (errors == 0) $display("PASS");
-    else $error("FAIL");
+    $display("tb_encoder: %0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
+    if (errors != 0) $error("tb_encoder: FAIL");
     $finish;
   end
 

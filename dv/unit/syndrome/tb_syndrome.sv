@@ -342,8 +342,9 @@ module tb_syndrome #(
     end
     $display("tb_syndrome: %0d records checked, %0d with syndromes, %0d zero, %0d cut, %0d errors",
              checked, checked_syn, zero_seen, cut_seen, errors);
-    if (errors == 0) $display("PASS");
-    else $error("FAIL");
+    $display("tb_syndrome: %0d passed, %0d failed", (checked > errors) ? checked - errors : 0,
+             errors);
+    if (errors != 0) $error("tb_syndrome: FAIL");
     $finish;
   end
 

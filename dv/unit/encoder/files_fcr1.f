@@ -1,0 +1,2 @@
+-F files.f
+-GFCR=1

@@ -1,0 +1,2 @@
+-F files.f
+-GENCODER_EN=0
