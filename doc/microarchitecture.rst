@@ -23,7 +23,7 @@ acf_solver     16-word input queue, two engines issued in order, locator
 acf_ribm       one inversionless reformulated Berlekamp-Massey engine
 acf_chien      locator and evaluator at LANES positions per beat, roots
                compacted into the Forney queue, root count check
-acf_forney     64-entry queue, four lanes, error rows
+acf_forney     64-entry queue, four lanes, eight gather rows, error rows
 acf_corrector  delay and error buffers, word schedule, output and status
 acf_encoder    systematic encoder with its own schedule and buffer
 acf_regs       APB4 registers, code shadows, counters, histogram
@@ -66,7 +66,7 @@ computed in ``acf_defs.vh``: K_CHIEN covers the 17 beats of the longest word,
 4 cycles to the syndrome record, 31 cycles of engine load and iterations, 13
 cycles of queueing under mixed codes and 2 cycles of locator buffer write and
 read. LATENCY adds 4 cycles of Chien evaluation and compaction, 17 cycles of
-Forney queue backlog (60 roots through four lanes, with row boundaries), 5
+Forney queue backlog (60 roots through four lanes), 5
 cycles of Forney lane and row write and 3 cycles of buffer read and output.
 
 Records
@@ -167,9 +167,22 @@ pushes the roots found on valid lanes (``chn_fq_*``), counts them, and at
 the end of the word sends ``chn_vrd_*`` with
 ``ok = written && OK && roots == L``.
 
-Forney: drains four entries per cycle, never across a row boundary in one
-cycle, and writes each error row that has roots once, in order, at most one
-row per cycle (``fny_err_*``). Rows without roots are not written.
+Forney: drains up to four entries per cycle in queue order, across row
+boundaries. Each row in flight holds one of eight gather rows, where the
+values are placed at their lanes, and the oldest finished row is written,
+once, in order and at most one row per cycle (``fny_err_*``). The lanes wait
+when all gather rows are busy. Rows without roots are not written. A row of
+up to four roots pushed in cycle P is written in P + 7, and the worst case of
+60 roots in two back-to-back beats is written two cycles before its
+deadline. Taking entries of one row only per cycle would be simpler, but a
+word whose roots are spread over many beats (for example 30 erasures in rows
+of 1, 1, ..., 2, 2, 5, 5, 5) then needs more cycles than it has beats, and
+back-to-back words fall behind.
+
+Chien pushes the roots of beat b at exactly V + K_CHIEN + b + 4 and sends the
+verdict two cycles after the last push. It pushes nothing for a word whose
+slot was not written, whose OK bit is clear or whose locator is zero, because
+that word's verdict fails anyway.
 
 Corrector: owns the delay buffer, the error buffer with one valid bit per
 row (set by a Forney write, cleared by an ingress write of the same row) and

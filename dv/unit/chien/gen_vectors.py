@@ -18,12 +18,12 @@ ORDER = (1 << SYM_W) - 1
 ROWS = 128
 SLOTS = 64
 
-# Timeline of the microarchitecture, default build
+# Timeline of the default build (microarchitecture, Timebase and timeline)
 B_MAX = (N_MAX + LANES - 1) // LANES
 SYN_DELAY = 4
-K_CHIEN = (B_MAX - 1) + SYN_DELAY + (NSYN + 1) + 13 + 2
+K_CHIEN = 66
 CHIEN_PUSH = 4
-LATENCY = K_CHIEN + CHIEN_PUSH + (2 * NSYN + 3) // 4 + 2 + 5 + 2 + 1
+LATENCY = 95
 
 # Our own pipeline figures, checked exactly by the testbench
 VERDICT_AFTER_LAST = 2
@@ -75,6 +75,7 @@ class Generator:
         self.slot = 0
         self.reset_cycle = 0
         self.reset_length = 0
+        self.short_mode = 0
 
     def code(self, t):
         # Shortened codes are the primitive code with a shorter message
@@ -134,7 +135,7 @@ class Generator:
         points = GF([int(apow(self.fcr + j)) for j in range(2 * t)])
         return list(poly(points))
 
-    def add_iterated(self, t, n, kind="decode", errata=None, gap=0, written_late=False):
+    def add_iterated(self, t, n, kind="decode", errata=None, gap=0):
         w = Word()
         w.iter = 1
         w.t = t
@@ -165,10 +166,15 @@ class Generator:
         length = len(positions)
         ok = 1
         if kind == "short_root":
-            # Replace one factor by a root outside the valid lanes
-            outside = (list(range(n, LANES * w.b)) if w.pad else []) + [None]
-            where = self.rng.choice(outside)
-            degree = (n - 1 - where) if where is not None else self.rng.randint(n, ORDER - 1)
+            # Replace one factor by a root on the first or last pad lane, or
+            # at a degree past the code
+            if w.pad and self.short_mode % 3 == 0:
+                degree = -1
+            elif w.pad and self.short_mode % 3 == 1:
+                degree = n - LANES * w.b
+            else:
+                degree = self.rng.randint(n, ORDER - 1)
+            self.short_mode += 1
             lam = [ONE]
             for p in positions[1:]:
                 lam = poly_mul(lam, [ONE, apow(n - 1 - p)])
@@ -193,8 +199,6 @@ class Generator:
         w.high = [c * scale for c in high]
         w.ok = ok
         w.len = length
-        if written_late:
-            w.written = 0
 
         w.roots = self.find_roots(w)
         if kind == "decode":
@@ -399,10 +403,7 @@ def regression(gen, count):
             gen.add_iterated(t, gen.pick_n(t), gap=rng.choice([0, 0, 0, 1, 5]))
         gen.add_iterated(t, gen.pick_n(t), errata=([], []))
         for kind in ["short_root", "random_poly", "bad_ok", "bad_len"]:
-            errors, erasures = gen.pick_errata(N_MAX, t, "max")
-            n = gen.pick_n(t) if kind != "short_root" else rng.choice([528, 500, N_MAX])
-            if n < LANES * t + 1:
-                n = N_MAX
+            n = gen.pick_n(t) if kind != "short_root" else rng.choice([528, 500, 490])
             errors, erasures = gen.pick_errata(n, t, "max")
             if not errors and not erasures:
                 errors = [rng.randrange(n)]

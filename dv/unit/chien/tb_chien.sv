@@ -1,4 +1,4 @@
-// Chien and Forney units together, against vectors from gen_vectors.py.
+// Chien and Forney units together, fed real locators with expected roots, rows and verdicts.
 module tb_chien;
 
   localparam integer SYM_W = 10;
@@ -151,9 +151,9 @@ module tb_chien;
     ev_count = 0;
     kind = next_int(fd);
     while (kind != KIND_END) begin
-      ev_kind[ev_count] = kind;
+      ev_kind[ev_count]  = kind;
       ev_cycle[ev_count] = next_int(fd);
-      ev_desc[ev_count] = {WD_W{1'b0}};
+      ev_desc[ev_count]  = {WD_W{1'b0}};
       ev_entry[ev_count] = {LB_W{1'b0}};
       if (kind == KIND_RECORD) begin
         ev_desc[ev_count][WD_SEQ+:SEQ_W] = SEQ_W'(next_int(fd));
@@ -195,7 +195,9 @@ module tb_chien;
     integer lane;
     fd = open_vectors("pushes.txt");
     push_total = 0;
-    while (next_int(fd) != KIND_END) begin
+    while (next_int(
+        fd
+    ) != KIND_END) begin
       push_cycle[push_total] = next_int(fd);
       push_deadline[push_total] = next_int(fd);
       push_row[push_total] = next_int(fd);
@@ -214,7 +216,9 @@ module tb_chien;
 
     fd = open_vectors("verdicts.txt");
     vrd_total = 0;
-    while (next_int(fd) != KIND_END) begin
+    while (next_int(
+        fd
+    ) != KIND_END) begin
       vrd_cycle[vrd_total] = next_int(fd);
       vrd_deadline[vrd_total] = next_int(fd);
       vrd_seq[vrd_total] = next_int(fd);
@@ -225,7 +229,9 @@ module tb_chien;
 
     fd = open_vectors("rows.txt");
     row_total = 0;
-    while (next_int(fd) != KIND_END) begin
+    while (next_int(
+        fd
+    ) != KIND_END) begin
       row_cycle[row_total] = next_int(fd);
       row_deadline[row_total] = next_int(fd);
       row_start[row_total] = next_int(fd);
@@ -239,7 +245,7 @@ module tb_chien;
     $fclose(fd);
 
     fd = open_vectors("reset.txt");
-    reset_cycle  = next_int(fd);
+    reset_cycle = next_int(fd);
     reset_length = next_int(fd);
     $fclose(fd);
   endtask
@@ -259,6 +265,9 @@ module tb_chien;
   integer failed_checks;
   integer failures_before;
   integer worst_row_slack;
+  integer peak_schedule;
+  integer peak_queue;
+  integer peak_gather;
   integer index;
   integer lane_count;
 
@@ -274,19 +283,30 @@ module tb_chien;
     end
     checks++;
     if (cycle != push_cycle[push_next])
-      fail($sformatf("push %0d at cycle %0d, expected %0d", push_next, cycle, push_cycle[push_next]));
+      fail($sformatf("push %0d at cycle %0d, expected %0d", push_next, cycle, push_cycle[push_next]
+           ));
     if (cycle > push_deadline[push_next]) fail($sformatf("push %0d after its deadline", push_next));
     if (chn_fq_row != ROW_W'(push_row[push_next]) || chn_fq_t != T_W'(push_t[push_next]))
-      fail($sformatf("push %0d row %0d t %0d, expected row %0d t %0d", push_next, chn_fq_row,
-                     chn_fq_t, push_row[push_next], push_t[push_next]));
+      fail($sformatf(
+           "push %0d row %0d t %0d, expected row %0d t %0d",
+           push_next,
+           chn_fq_row,
+           chn_fq_t,
+           push_row[push_next],
+           push_t[push_next]
+           ));
     if (chn_fq_count != LCNT_W'(push_count[push_next]))
-      fail($sformatf("push %0d count %0d, expected %0d", push_next, chn_fq_count,
-                     push_count[push_next]));
+      fail($sformatf(
+           "push %0d count %0d, expected %0d", push_next, chn_fq_count, push_count[push_next]));
     for (lane_count = 0; lane_count < push_count[push_next]; lane_count++) begin
       if (chn_fq_entries[lane_count*FE_W+:FE_W] != push_entries[push_next][lane_count*FE_W+:FE_W])
-        fail($sformatf("push %0d entry %0d is %h, expected %h", push_next, lane_count,
-                       chn_fq_entries[lane_count*FE_W+:FE_W],
-                       push_entries[push_next][lane_count*FE_W+:FE_W]));
+        fail($sformatf(
+             "push %0d entry %0d is %h, expected %h",
+             push_next,
+             lane_count,
+             chn_fq_entries[lane_count*FE_W+:FE_W],
+             push_entries[push_next][lane_count*FE_W+:FE_W]
+             ));
     end
     push_next++;
   endtask
@@ -298,11 +318,17 @@ module tb_chien;
     end
     checks++;
     if (cycle != vrd_cycle[vrd_next])
-      fail($sformatf("verdict %0d at cycle %0d, expected %0d", vrd_next, cycle, vrd_cycle[vrd_next]));
+      fail($sformatf("verdict %0d at cycle %0d, expected %0d", vrd_next, cycle, vrd_cycle[vrd_next]
+           ));
     if (cycle > vrd_deadline[vrd_next]) fail($sformatf("verdict %0d after its deadline", vrd_next));
     if (chn_vrd_seq != SEQ_W'(vrd_seq[vrd_next]) || chn_vrd_ok != 1'(vrd_ok[vrd_next]))
-      fail($sformatf("verdict seq %0d ok %0d, expected seq %0d ok %0d", chn_vrd_seq, chn_vrd_ok,
-                     vrd_seq[vrd_next], vrd_ok[vrd_next]));
+      fail($sformatf(
+           "verdict seq %0d ok %0d, expected seq %0d ok %0d",
+           chn_vrd_seq,
+           chn_vrd_ok,
+           vrd_seq[vrd_next],
+           vrd_ok[vrd_next]
+           ));
     vrd_next++;
   endtask
 
@@ -313,21 +339,30 @@ module tb_chien;
     end
     checks++;
     if (cycle != row_cycle[row_next])
-      fail($sformatf("error row %0d at cycle %0d, expected %0d", row_next, cycle, row_cycle[row_next]));
+      fail($sformatf(
+           "error row %0d at cycle %0d, expected %0d", row_next, cycle, row_cycle[row_next]));
     if (cycle > row_deadline[row_next])
-      fail($sformatf("error row %0d at cycle %0d after its deadline %0d", row_next, cycle,
-                     row_deadline[row_next]));
+      fail($sformatf(
+           "error row %0d at cycle %0d after its deadline %0d",
+           row_next,
+           cycle,
+           row_deadline[row_next]
+           ));
     if (row_deadline[row_next] - cycle < worst_row_slack)
       worst_row_slack = row_deadline[row_next] - cycle;
     if (row_deadline[row_next] - cycle <= TIGHT_SLACK)
-      $display("tight error row: beat %0d written at V+%0d, deadline V+%0d", row_beat[row_next],
-               cycle - row_start[row_next], row_deadline[row_next] - row_start[row_next]);
+      $display(
+          "tight error row: beat %0d written at V+%0d, deadline V+%0d",
+          row_beat[row_next],
+          cycle - row_start[row_next],
+          row_deadline[row_next] - row_start[row_next]
+      );
     if (fny_err_row != ROW_W'(row_index[row_next]))
-      fail($sformatf("error row %0d index %0d, expected %0d", row_next, fny_err_row,
-                     row_index[row_next]));
+      fail($sformatf(
+           "error row %0d index %0d, expected %0d", row_next, fny_err_row, row_index[row_next]));
     if (fny_err_data != row_data[row_next])
-      fail($sformatf("error row %0d data\n  got %h\n  exp %h", row_next, fny_err_data,
-                     row_data[row_next]));
+      fail($sformatf(
+           "error row %0d data\n  got %h\n  exp %h", row_next, fny_err_data, row_data[row_next]));
     row_next++;
   endtask
 
@@ -362,9 +397,12 @@ module tb_chien;
   always #1 clk = !clk;
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      check_missing();
+    if (running) begin
       failures_before = failures;
+      check_missing();
+      if (u_chien.sch_count_q > peak_schedule) peak_schedule = u_chien.sch_count_q;
+      if (u_forney.fq_count_q > peak_queue) peak_queue = u_forney.fq_count_q;
+      if (u_forney.gth_used_q > peak_gather) peak_gather = u_forney.gth_used_q;
       if (chn_fq_push) check_push();
       if (chn_vrd_valid) check_verdict();
       if (fny_err_wr) check_row();
@@ -380,7 +418,7 @@ module tb_chien;
 
       // Slot writes of this cycle are seen from the next one
       while (ev_next < ev_count && ev_cycle[ev_next] == cycle && ev_kind[ev_next] == KIND_SLOT) begin
-        lb_entry[ev_slot[ev_next]] <= ev_entry[ev_next];
+        lb_entry[ev_slot[ev_next]]   <= ev_entry[ev_next];
         lb_written[ev_slot[ev_next]] <= 1'b1;
         ev_next++;
       end
@@ -411,6 +449,9 @@ module tb_chien;
     checks = 0;
     failed_checks = 0;
     worst_row_slack = 1 << 30;
+    peak_schedule = 0;
+    peak_queue = 0;
+    peak_gather = 0;
     last_cycle = ev_cycle[ev_count-1] + LATENCY + B_MAX + 8;
     syn_rec_valid = 1'b0;
     syn_rec_desc = {WD_W{1'b0}};
@@ -424,11 +465,20 @@ module tb_chien;
     wait (cycle == last_cycle);
     @(negedge clk);
     if (push_next != push_total || vrd_next != vrd_total || row_next != row_total)
-      fail($sformatf("seen %0d/%0d pushes, %0d/%0d verdicts, %0d/%0d rows", push_next, push_total,
-                     vrd_next, vrd_total, row_next, row_total));
+      fail($sformatf(
+           "seen %0d/%0d pushes, %0d/%0d verdicts, %0d/%0d rows",
+           push_next,
+           push_total,
+           vrd_next,
+           vrd_total,
+           row_next,
+           row_total
+           ));
     if (checks == 0) fail("nothing checked");
-    $display("tb_chien: %0d verdicts, %0d pushes, %0d error rows, least row slack %0d",
-             vrd_total, push_total, row_total, worst_row_slack);
+    $display("tb_chien: %0d verdicts, %0d pushes, %0d error rows, least row slack %0d", vrd_total,
+             push_total, row_total, worst_row_slack);
+    $display("tb_chien: peak occupancy: schedule %0d, Forney queue %0d, gather rows %0d",
+             peak_schedule, peak_queue, peak_gather);
     if (reset_length != 0)
       $display("tb_chien: reset in cycles %0d to %0d", reset_cycle, reset_cycle + reset_length - 1);
     if (failures != 0) begin

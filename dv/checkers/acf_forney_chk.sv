@@ -1,0 +1,90 @@
+// Forney unit invariants: queue and gather bounds, rows written once and in order.
+module acf_forney_chk #(
+    parameter int FQ_AW = 6,
+    parameter int ROW_W = 7,
+    parameter int LCNT_W = 6,
+    parameter int GROUP_W = 3,
+    parameter int FNY_LANES = 4,
+    parameter int TAG_W = 3,
+    parameter int GATHER_ROWS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fq_push,
+    input logic [ROW_W-1:0] fq_row,
+    input logic [LCNT_W-1:0] fq_count,
+    input logic [FQ_AW:0] queue_count,
+    input logic [FNY_LANES-1:0] pick_take,
+    input logic [GROUP_W-1:0] pick_count,
+    input logic [TAG_W:0] gather_used,
+    input logic gather_drain,
+    input logic err_wr,
+    input logic [ROW_W-1:0] err_row
+);
+
+  localparam int FQ_DEPTH = 1 << FQ_AW;
+
+  // Queue bounds
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_push |-> int'(queue_count) - int'(pick_count) + int'(fq_count) <= FQ_DEPTH);
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (FQ_AW + 1)'(FQ_DEPTH));
+  a_pick_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_take[FNY_LANES-1:1] & ~pick_take[FNY_LANES-2:0]) == '0);
+  a_pick_available :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pick_count) <= int'(queue_count));
+  a_pick_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_count != '0 && gather_used < (TAG_W + 1)'(GATHER_ROWS) |-> pick_take[0]);
+
+  // Gather slots
+  a_gather_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_used <= (TAG_W + 1)'(GATHER_ROWS));
+  a_gather_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_drain |-> gather_used != '0);
+  a_gather_write :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_drain |=> err_wr);
+
+  // Every pushed row is written once, in push order
+  logic [ROW_W-1:0] pending[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending.delete();
+    end else begin
+      if (err_wr) begin
+        a_row_expected : assert (pending.size() != 0);
+        if (pending.size() != 0) begin
+          a_row_order : assert (err_row == pending[0]);
+          void'(pending.pop_front());
+        end
+      end
+      if (fq_push) pending.push_back(fq_row);
+    end
+  end
+
+endmodule
+
+bind acf_forney acf_forney_chk #(
+    .FQ_AW(FQ_AW),
+    .ROW_W(ROW_W),
+    .LCNT_W(LCNT_W),
+    .GROUP_W(GROUP_W),
+    .FNY_LANES(FNY_LANES),
+    .TAG_W(TAG_W),
+    .GATHER_ROWS(GATHER_ROWS)
+) u_forney_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fq_push(chn_fq_push),
+    .fq_row(chn_fq_row),
+    .fq_count(chn_fq_count),
+    .queue_count(fq_count_q),
+    .pick_take(pick_take),
+    .pick_count(pick_count),
+    .gather_used(gth_used_q),
+    .gather_drain(gth_drain),
+    .err_wr(fny_err_wr),
+    .err_row(fny_err_row)
+);
