@@ -120,5 +120,6 @@ report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count $paths > $out_dir/paths.txt
+report_checks -no_wires -path_count $paths > $out_dir/paths_no_wires.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
 write_netlist $out_dir/$top.v

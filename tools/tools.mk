@@ -33,9 +33,13 @@ SYN_RUN = SYN_FLIST=$(1) SYN_TOP=$(2) SYN_SDC=$(3) SYN_OUT=$(4) \
   $(GATESYN) $(TOOLS_DIR)/synth.tcl
 
 # $(call STA_RUN,netlist,top,constraints,output folder)
+# SYN_PLACE=1 times after a quick placement and repair (syn/sta.tcl)
+SYN_PLACE ?=
 STA_RUN = STA_NETLIST=$(1) STA_TOP=$(2) STA_SDC=$(3) STA_OUT=$(4) \
   STA_SLOW_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" \
   STA_FAST_LIBS="$(FAST_LIBS) $(MACRO_LIBS)" \
+  $(if $(filter 1,$(SYN_PLACE)),STA_PLACE=1 STA_PLATFORM_DIR=$(PLATFORM_DIR) \
+    STA_LEFS="$(TECH_LEF) $(SC_LEF) $(MACRO_LEFS)" STA_DONT_USE="$(DONT_USE_CELLS)") \
   $(LAYPNR) -exit syn/sta.tcl
 
 # Versions, for the build log
