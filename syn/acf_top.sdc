@@ -7,7 +7,14 @@ set out_max [expr {0.20 * $clk_period}]
 set out_min 0
 
 # Clock
-create_clock -name clk -period $clk_period [get_ports clk]
+# A block without a clock port (the compaction network) is timed port to port
+# against a virtual clock of the same period.
+set clk_port [get_ports -quiet clk]
+if {[llength $clk_port] > 0} {
+  create_clock -name clk -period $clk_period $clk_port
+} else {
+  create_clock -name clk -period $clk_period
+}
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # Inputs
@@ -24,4 +31,7 @@ set_output_delay -clock clk -min $out_min [all_outputs]
 # recovery and removal paths would show the fanout of one unbuffered net.
 # We time data pins only until then. The integrator releases rst_n
 # synchronously to clk.
-set_false_path -from [get_ports rst_n]
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
