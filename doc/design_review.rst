@@ -4,8 +4,10 @@ Design review
 The plan of the receive path, the encoder and the registers was reviewed
 before design work by reviewers who had only the requirements and the plan.
 Each row below is a fault they showed with a concrete case, the fix taken into
-the plan, and the test or run that covers it. A row whose test column says
-"not covered yet" has no test in the regression.
+the plan, and the test or run that covers it. Test names are those of the
+regression list (``make test-NAME``). A fault found later, while a unit was
+designed, and a case from a second reading of the plan are in their own
+tables at the end.
 
 Serious
 -------
@@ -24,13 +26,13 @@ Serious
        arrive, and its locator would be written after its Chien slot.
      - K_CHIEN reserves 13 cycles of solver queueing, and the Forney unit has
        four lanes so that LATENCY stays within 96 cycles.
-     - not covered yet
+     - ``top_review_mixed``, the solver unit test's mixed-code sequences, and the Chien checker's deadline assertion on every iterated word of every top-level test
    * - 2
      - Two RS(480,452) words, one RS(256,242) word and then a stream of
        RS(64,62) words leave 10 words waiting for an engine, against an
        input queue of 8.
      - The input queue holds 16 words and carries an overflow assertion.
-     - not covered yet
+     - ``top_review_queue`` (peak 10 of 16) and the solver unit test
    * - 3
      - Erasure iterations that multiply only the locator and the discrepancy
        polynomial fail every pattern with errors and erasures. Decrementing
@@ -38,14 +40,14 @@ Serious
      - Each erasure iteration multiplies the discrepancy polynomial by
        (1 + X x), shifts it, copies it to the auxiliary polynomial, keeps
        gamma and holds k at 0.
-     - not covered yet
+     - ``top_review_erasures``, ``top_uc4_erasures``, ``top_modes_uc4_erasures`` and the solver unit test against galois
    * - 4
      - The error value of the high-part evaluator needs the factor
        X^-(FCR+2t). With the FCR factor alone every error value is wrong
        while the verdict passes, so wrong data leaves marked corrected.
      - Each Forney queue entry carries the degree, and the lane forms the
        factor for the word's t.
-     - not covered yet
+     - ``top_review_positions``, ``fcr1_review_positions`` and the Chien unit tests at FCR 0 and 1
    * - 5
      - t = 2, n = 544, limit 2, FCR 0: the all-zero codeword with errors
        850, 876, 791 and 812 at symbols 3, 100, 200 and 543 has syndromes
@@ -54,31 +56,31 @@ Serious
        passed.
      - A word is corrected only when deg Lambda = L, the root count is L,
        the evaluator degree is below L and 2L - f <= 2 limit.
-     - not covered yet
+     - ``top_review_t2`` and ``top_uc2_beyond``
    * - 6
      - A word cut after a long input gap was scheduled from its last beat,
        so its output slot lay in the past when the cut was seen.
      - A cut word is scheduled from the cycle before the cutting SOC.
-     - not covered yet
+     - ``top_review_cut_gap``
    * - 7
      - SOC on every beat makes one-beat words, about 90 in flight, against a
        word schedule of 64 and locator slots indexed by word number.
      - The word schedule has 128 entries, and only iterated words (at least
        two beats) take a locator slot.
-     - not covered yet
+     - ``top_review_soc_run``
    * - 8
      - After a switch from correct mode under continuous traffic, detect-only
        words never return to the short delay.
      - Detect-only beats leave at the earliest in-order cycle, and the
        interface specification states that the 4-cycle delay holds once the
        long path has drained.
-     - not covered yet
+     - ``top_uc5_detect``
    * - 9
      - The encoder's 30-stage chain could not meet a 16-cycle latency, and a
        16-row buffer cannot hold latency + 1 beats.
      - The chain is registered every few stages, the latency is B_MAX + 3 =
        20 cycles and the buffer has 32 rows.
-     - not covered yet
+     - ``top_uc5_encoder``, ``top_modes_uc5_encoder`` (latency 20 on every beat) and the encoder unit tests
 
 Minor
 -----
@@ -95,23 +97,23 @@ Minor
      - Ingress erasure compaction and Chien root compaction work on a beat
        in the same cycle, so one network cannot serve both.
      - Two instances of one compaction module.
-     - not covered yet
+     - ``top_uc4_erasures`` and ``top_modes_uc4_erasures`` (erasures and roots in the same cycles) and the ``compact`` unit test
    * - 11
      - RS(544,514) followed by a t = 9, 12-beat code finishes both engines
        in one cycle.
      - The older word writes the locator buffer first.
-     - not covered yet
+     - ``top_review_pair`` and the solver unit test
    * - 12
      - A reset in mid-word leaves the rest of the word arriving without SOC,
        and the framing-error counter is not zero after reset.
      - Stray beats before the first SOC after reset are not counted.
-     - not covered yet
+     - ``top_review_reset_count`` and ``top_uc6_reset_full``
    * - 13
      - At the formal size (four lanes, t <= 2) no word can be late, so a
        proof there says nothing about finding 1.
      - The deadline is an assertion checked in full-size simulation, and
        the proofs keep to ordering, one-to-one and engine occupancy.
-     - not covered yet
+     - the Chien checker's deadline assertion in every full-size simulation
 
 Found in design
 ---------------
@@ -157,4 +159,4 @@ A second reading of the plan found one more case.
        right after the previous output beat if that is later, with gaps
        allowed inside the word. The encoder latency is B_MAX + 3, so V is
        known before a word's first beat leaves.
-     - not covered yet
+     - ``top_detect_gap_word`` and the gap pattern of ``top_modes_uc5_encoder``

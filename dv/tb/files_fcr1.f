@@ -1,0 +1,2 @@
++define+ACF_FCR=1
+-F files.f

@@ -1,0 +1,2 @@
++define+ACF_MIN
+-F files.f
