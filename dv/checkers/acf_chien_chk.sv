@@ -64,6 +64,12 @@ module acf_chien_chk #(
   a_verdict_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) eval_active && eval_last |-> ##4 vrd_valid);
 
+  // Peak of iterated words between their record and their Chien pass
+  int peak_sched = 0;
+  always @(posedge clk) if (rst_n && int'(sch_count) > peak_sched) peak_sched = int'(sch_count);
+
+  final $display("acf_chien_chk: peak schedule (locator slots in use) %0d of %0d", peak_sched, SCH_DEPTH);
+
 endmodule
 
 bind acf_chien acf_chien_chk #(

@@ -172,6 +172,17 @@ module acf_corrector_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
     det_emit ##1 det_emit);
 
+  // Peak rows and words held
+  int peak_rows = 0;
+  int peak_words = 0;
+  always @(posedge clk) begin
+    if (rst_n && $countones(row_full) > peak_rows) peak_rows = $countones(row_full);
+    if (rst_n && $countones(sched_valid) > peak_words) peak_words = $countones(sched_valid);
+  end
+
+  final $display("acf_corrector_chk: peak rows %0d of %0d, peak word schedule %0d of %0d",
+                 peak_rows, ROWS, peak_words, WORDS);
+
 endmodule
 
 bind acf_corrector acf_corrector_chk #(

@@ -64,6 +64,12 @@ module acf_forney_chk #(
     end
   end
 
+  // Peak queue occupancy
+  int peak_queue = 0;
+  always @(posedge clk) if (rst_n && int'(queue_count) > peak_queue) peak_queue = int'(queue_count);
+
+  final $display("acf_forney_chk: peak queue occupancy %0d of %0d", peak_queue, FQ_DEPTH);
+
 endmodule
 
 bind acf_forney acf_forney_chk #(
