@@ -152,16 +152,18 @@ module acf_forney #(
     end
   end
 
+  wire [FQ_AW:0] fq_push_amount = {{(FQ_AW + 1 - LCNT_W) {1'b0}}, chn_fq_count};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fq_wr_ptr_q <= {FQ_AW{1'b0}};
       fq_rd_ptr_q <= {FQ_AW{1'b0}};
       fq_count_q  <= {(FQ_AW + 1) {1'b0}};
     end else begin
-      fq_wr_ptr_q <= fq_wr_ptr_q + (chn_fq_push ? chn_fq_count[FQ_AW-1:0] : {FQ_AW{1'b0}});
+      fq_wr_ptr_q <= fq_wr_ptr_q + (chn_fq_push ? fq_push_amount[FQ_AW-1:0] : {FQ_AW{1'b0}});
       fq_rd_ptr_q <= fq_rd_ptr_q + {{(FQ_AW - GROUP_W) {1'b0}}, pick_count};
-      fq_count_q  <= fq_count_q + (chn_fq_push ? {{(FQ_AW + 1 - LCNT_W) {1'b0}}, chn_fq_count} :
-          {(FQ_AW + 1) {1'b0}}) - {{(FQ_AW + 1 - GROUP_W) {1'b0}}, pick_count};
+      fq_count_q  <= fq_count_q + (chn_fq_push ? fq_push_amount : {(FQ_AW + 1) {1'b0}}) -
+          {{(FQ_AW + 1 - GROUP_W) {1'b0}}, pick_count};
     end
   end
 

@@ -384,8 +384,9 @@ module acf_regs #(
   genvar bin;
   generate
     if (HISTOGRAM_EN != 0) begin : g_hist
-      wire [HIST_BIN_W-1:0] word_bin = ({{(32 - L_W) {1'b0}}, event_symbols} >= HIST_BINS - 1) ?
-          HIST_BINS[HIST_BIN_W-1:0] - 1'b1 : event_symbols[HIST_BIN_W-1:0];
+      wire [31:0] word_symbols = {{(32 - L_W) {1'b0}}, event_symbols};
+      wire [HIST_BIN_W-1:0] word_bin = (word_symbols >= HIST_BINS - 1) ?
+          HIST_BINS[HIST_BIN_W-1:0] - 1'b1 : word_symbols[HIST_BIN_W-1:0];
       wire hist_event = event_valid && !event_uncorr;
 
       for (bin = 0; bin < HIST_BINS; bin = bin + 1) begin : g_bin
