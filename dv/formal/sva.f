@@ -1,0 +1,13 @@
++incdir+../../rtl/include
+../../rtl/mem/acf_ram_1r1w.v
+../../rtl/acf_compact.v
+../../rtl/acf_ingress.v
+../../rtl/acf_syndrome.v
+../../rtl/acf_ribm.v
+../../rtl/acf_solver.v
+../../rtl/acf_chien.v
+../../rtl/acf_forney.v
+../../rtl/acf_corrector.v
+acf_formal_rx_units.sv
+acf_formal_sva.sv
+tb_formal_sva.sv
