@@ -17,6 +17,11 @@ HERE = pathlib.Path(__file__).resolve().parent
 # Left out of every mutant folder
 SKIPPED = {"build", ".git"}
 
+# Waiver column of a row whose fault is shown equivalent instead of killed
+PROOF_PREFIX = "equivalent, proved by eqy:"
+# Sources the proofs read from the unchanged tree
+PROOF_SOURCES = ("rtl", "dv/models", "dv/mutants/equiv")
+
 
 def copy_sources(root, target):
     if target.exists():
@@ -80,6 +85,42 @@ def run_test(folder, test, wall, watchdog):
     return {"PASS": "pass", "FAIL": "fail"}.get(verdict, "not run")
 
 
+def proof_file(row):
+    waiver = row.get("waiver", "-")
+    if waiver.startswith(PROOF_PREFIX):
+        return waiver[len(PROOF_PREFIX) :].strip()
+    return None
+
+
+def run_proof(root, folder, script, wall):
+    """Prove the mutated copy in folder equal to the sources under root/gold.
+
+    The script reads the original from gold/ and the mutant from the folder
+    itself, so eqy runs in the folder. Returns equivalent, not proved,
+    timeout or no eqy.
+    """
+    if shutil.which("eqy") is None:
+        return "no eqy"
+    gold = folder / "gold"
+    for source in PROOF_SOURCES:
+        shutil.copytree(root / source, gold / source, ignore=shutil.ignore_patterns("__pycache__"))
+    command = ["eqy", "-f", "-d", "eqy", str(root / script)]
+    environment = dict(os.environ, TMPDIR="/tmp")
+    with open(folder / "eqy.log", "w") as log:
+        process = subprocess.Popen(
+            command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
+        )
+        try:
+            status = process.wait(timeout=wall)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    # eqy leaves a file named after its verdict in its work folder
+    passed = status == 0 and (folder / "eqy" / "PASS").exists()
+    return "equivalent" if passed else "not proved"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=str(ROOT), help="repository to copy")
@@ -107,15 +148,29 @@ def main():
         sys.exit("mutants: no rows selected")
 
     # Every named test must pass on the unchanged sources first
-    tests = sorted({row["test"] for row in rows if row["test"] != "-"})
-    baseline = {}
-    for test in tests:
+    tests = sorted({row["test"] for row in rows if row["test"] != "-" and not proof_file(row)})
+    def run_base(test):
         folder = out / "base" / test
         copy_sources(root, folder)
-        baseline[test] = run_test(folder, test, args.wall, args.watchdog)
-        print(f"base {test}: {baseline[test]}", flush=True)
+        return run_test(folder, test, args.wall, args.watchdog)
+
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, verdict in zip(tests, pool.map(run_base, tests)):
+            baseline[test] = verdict
+            print(f"base {test}: {verdict}", flush=True)
 
     def run_row(row):
+        script = proof_file(row)
+        if script:
+            if not (root / script).exists():
+                return row, "no proof", ""
+            folder = out / row["id"]
+            copy_sources(root, folder)
+            note = apply_fault(row, folder)
+            if note is None:
+                return row, "line gone", ""
+            return row, run_proof(root, folder, script, args.wall), note
         if row["test"] == "-":
             return row, "no test", ""
         if baseline[row["test"]] != "pass":
@@ -129,9 +184,13 @@ def main():
         outcome = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
         return row, outcome, note
 
+    # Proofs are the longest rows, so they start first
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, note in pool.map(run_row, rows):
+        futures = {}
+        for row in sorted(rows, key=lambda row: proof_file(row) is None):
+            futures[row["id"]] = pool.submit(run_row, row)
+        for row, outcome, note in (futures[row["id"]].result() for row in rows):
             if outcome == "survived" and row.get("waiver", "-") not in ("", "-"):
                 outcome = "waived"
             print(f"{row['id']} {row['unit']} {row['kind']} {row['operator']}: {outcome}", flush=True)
@@ -147,11 +206,15 @@ def main():
     for _, outcome, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
     killed = counts.get("killed", 0)
+    equivalent = counts.get("equivalent", 0)
     survived = counts.get("survived", 0)
     waived = counts.get("waived", 0)
-    other = len(results) - killed - survived - waived
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {other} without verdict")
-    for outcome in sorted(set(counts) - {"killed", "survived", "waived"}):
+    other = len(results) - killed - equivalent - survived - waived
+    print(
+        f"mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
+        f"{waived} waived, {other} without verdict"
+    )
+    for outcome in sorted(set(counts) - {"killed", "equivalent", "survived", "waived"}):
         print(f"mutants: {counts[outcome]} {outcome}")
     if waived > 2:
         print("mutants: more than two survivors are waived")

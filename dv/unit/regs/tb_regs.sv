@@ -542,6 +542,32 @@ module tb_regs #(
     event_pct = saved_pct;
   endtask
 
+  // An access phase held through the end of reset has no setup phase after
+  // reset, so it must stay unanswered until the master starts a new transfer
+  task automatic access_across_reset();
+    logic [31:0] value;
+    bit error;
+    int saved_pct;
+    saved_pct = event_pct;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b1;
+    pwrite = 1'b0;
+    paddr = 12'h000;
+    rst_n = 1'b0;
+    event_pct = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3 + rnd(4)) begin
+      @(negedge clk);
+      if (pready) fail("pready for an access phase whose setup phase was in reset");
+    end
+
+    apb(1'b0, 12'h000, 32'd0, 4'd0, value, error);
+    if (error || value != ID_VALUE) fail("ID read after an access phase held through reset");
+    event_pct = saved_pct;
+  endtask
+
   initial begin
     int seed;
     int carry_cycles;
@@ -579,6 +605,7 @@ module tb_regs #(
     event_pct = 30;
     check_counters(2000);
     reset_in_traffic();
+    access_across_reset();
     check_counters(1000);
     if (carry_cycles > 0) check_carry(carry_cycles);
     check_counters(500);
