@@ -214,6 +214,138 @@ mutants:
 	  --jobs $(JOBS) --wall $(MUTANT_WALL) --watchdog $(MUTANT_WATCHDOG) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
+# Coverage
+# Line and branch coverage of the RTL, measured in Verilator because the
+# simulator counts none. Every unit test of the regression list that holds
+# RTL runs once more here, together with the top-level tests in the default
+# build and in the build with the four features removed. Each file list and
+# top is built once.
+COV_DIR := $(BUILD)/coverage
+COV_THRESHOLD := 90
+COV_EXCLUDE := lint/coverage_exclude.txt
+COV_TIMEOUT ?= 1800
+COV_SKIP := model_xcheck model_random
+COV_TOP_TESTS := uc1_random latency uc2_beyond uc2_rate review_erasures \
+  review_positions review_t2 uc3_switch backlog gaps_random uc4_erasures \
+  uc5_encoder uc6_reset
+# The erasure tests stop at once in a build without erasure decoding
+COV_MIN_SKIP := review_erasures uc4_erasures
+COV_TOP_SEED := 1
+# Fewer words for the two long top-level tests
+COV_WORDS.uc1_random := 2000
+COV_WORDS.uc2_rate := 500
+
+# Builds at once, and C++ compiles within each
+COV_BUILD_JOBS ?= 4
+COV_CC_JOBS ?= 4
+COV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
+  -j $(COV_CC_JOBS) -CFLAGS -O2
+
+COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv dv/*/*/*.sv \
+  dv/*/*.svh dv/*/*.f dv/*/*/*.f dv/models/*.v)
+
+# Tests: name, file list, top, seed, plusargs and vector generator of each
+COV_UNIT_TESTS := $(filter-out $(COV_SKIP),$(TESTS))
+COV_TOP_DEF := $(addprefix top_,$(COV_TOP_TESTS))
+COV_TOP_MIN := $(addprefix top_min_,$(filter-out $(COV_MIN_SKIP),$(COV_TOP_TESTS)))
+COV_TESTS := $(COV_UNIT_TESTS) $(COV_TOP_DEF) $(COV_TOP_MIN)
+
+$(foreach test,$(COV_UNIT_TESTS),$(eval cov_list.$(test) := $(test_list.$(test))) \
+  $(eval cov_top.$(test) := $(test_top.$(test))) \
+  $(eval cov_seed.$(test) := $(test_seed.$(test))) \
+  $(eval cov_defines.$(test) := $(filter +define+%,$(test_plusargs.$(test)))) \
+  $(eval cov_plusargs.$(test) := $(filter-out +define+%,$(test_plusargs.$(test)))) \
+  $(eval cov_gen.$(test) := $(test_gen.$(test))) \
+  $(eval cov_genargs.$(test) := $(test_genargs.$(test))))
+$(foreach test,$(COV_TOP_TESTS), \
+  $(foreach build,top top_min,$(eval cov_top.$(build)_$(test) := tb) \
+    $(eval cov_seed.$(build)_$(test) := $(COV_TOP_SEED)) \
+    $(eval cov_plusargs.$(build)_$(test) := +TEST=$(test) \
+      +RATE_FILE=$(COV_DIR)/run/$(build)_$(test).csv \
+      $(if $(COV_WORDS.$(test)),+WORDS=$(COV_WORDS.$(test))))) \
+  $(eval cov_list.top_$(test) := dv/tb/files.f) \
+  $(eval cov_list.top_min_$(test) := dv/tb/files_min.f))
+
+# One build for each file list, top and set of defines. A +define+ word of
+# the regression list goes to the compiler here.
+cov_build = $(subst /,_,$(basename $(cov_list.$(1))))-$(cov_top.$(1))$(subst =,_,$(subst \
+  +define+,-,$(cov_defines.$(1))))
+COV_BUILDS := $(sort $(foreach test,$(COV_TESTS),$(call cov_build,$(test))))
+$(foreach test,$(COV_TESTS),$(eval cov_build_list.$(call cov_build,$(test)) := $(cov_list.$(test))) \
+  $(eval cov_build_top.$(call cov_build,$(test)) := $(cov_top.$(test))) \
+  $(eval cov_build_defines.$(call cov_build,$(test)) := $(cov_defines.$(test))))
+
+# Verilator compiles its C++ through make. We clear MAKEFLAGS so that this
+# make does not join our job server, where it would get one slot per build.
+$(COV_DIR)/%/Vsim: $(COV_SOURCES)
+	@mkdir -p $(@D)
+	@echo "coverage: build $*"
+	@start=$$SECONDS; \
+	MAKEFLAGS= $(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module $(cov_build_top.$*) \
+	  $(cov_build_defines.$*) -F $(cov_build_list.$*) -Mdir $(@D) -o Vsim > $(@D).build.log 2>&1 \
+	  || { tail -n 30 $(@D).build.log; exit 1; }; \
+	echo "coverage: built $* in $$((SECONDS - start)) s"
+
+# A run counts as in the regression: exit 0 and a closing line with at least
+# one check passed and none failed. A failed run still leaves its data.
+$(foreach test,$(COV_TESTS),$(eval $(COV_DIR)/run/$(test).result: \
+  $(COV_DIR)/$(call cov_build,$(test))/Vsim))
+
+$(COV_DIR)/run/%.result:
+	@mkdir -p $(@D)
+	@name=$*; log=$(@D)/$*.log; seed=$(cov_seed.$*); dat=$(@D)/$*.dat; \
+	plusargs="+seed=$$seed $(cov_plusargs.$*)"; verdict=""; status=0; start=$$SECONDS; \
+	rm -f $$dat; \
+	if [ -n "$(cov_gen.$*)" ]; then \
+	  if $(PYTHON) $(cov_gen.$*) --seed $$seed --out $(@D)/$*.vectors $(cov_genargs.$*) \
+	    > $(@D)/$*.gen.log 2>&1; then plusargs="$$plusargs +vectors=$(@D)/$*.vectors"; \
+	  else verdict="FAIL"; reason="vector generator failed"; fi; \
+	fi; \
+	if [ -z "$$verdict" ]; then \
+	  timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/$(call cov_build,$*)/Vsim +verilator+seed+$$seed \
+	    +verilator+coverage+file+$$dat $$plusargs > $$log 2>&1 || status=$$?; \
+	  closing=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
+	  passed=$$(sed -E 's/^([A-Za-z_]+: )?([0-9]+) passed.*/\2/' <<< "$${closing:-0 passed}"); \
+	  fails=$$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<< "$${closing:-x 0 failed}"); \
+	  if [ $$status -ne 0 ]; then verdict="FAIL"; reason="exit $$status"; \
+	  elif [ -z "$$closing" ]; then verdict="FAIL"; reason="no closing line"; \
+	  elif [ $$fails -ne 0 ] || [ $$passed -eq 0 ]; then verdict="FAIL"; reason="$$closing"; \
+	  elif [ ! -s $$dat ]; then verdict="FAIL"; reason="no coverage data"; \
+	  else verdict="PASS"; reason="$$closing"; fi; \
+	fi; \
+	echo "$$verdict $$name seed=$$seed $$((SECONDS - start)) s ($$reason)" | tee $@
+
+COV_RESULTS := $(addprefix $(COV_DIR)/run/,$(addsuffix .result,$(COV_TESTS)))
+
+.PHONY: coverage coverage-builds coverage-runs coverage-report coverage-clean
+
+coverage-builds: $(addprefix $(COV_DIR)/,$(addsuffix /Vsim,$(COV_BUILDS)))
+
+coverage-runs:
+	@rm -f $(COV_RESULTS)
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target $(COV_RESULTS) || true
+
+coverage-report:
+	@$(PYTHON) dv/scripts/coverage_report.py --out $(COV_DIR)/report \
+	  --exclude $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) \
+	  $(wildcard $(COV_RESULTS:.result=.dat))
+
+coverage:
+	@start=$$SECONDS; status=0; \
+	$(MAKE) --no-print-directory -k -j$(COV_BUILD_JOBS) coverage-builds || status=1; \
+	$(MAKE) --no-print-directory coverage-runs; \
+	runs=$$(cat $(COV_RESULTS) 2> /dev/null | grep -c '^PASS' || true); \
+	if [ $$runs -ne $(words $(COV_RESULTS)) ]; then status=1; \
+	  echo "coverage: $$runs of $(words $(COV_RESULTS)) runs passed"; \
+	  grep -hv '^PASS' $(COV_RESULTS) 2> /dev/null || true; fi; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "coverage: $$((SECONDS - start)) s, reports in $(COV_DIR)/report"; \
+	exit $$status
+
+coverage-clean:
+	rm -rf $(COV_DIR)
+
 clean:
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(BUILD)/synth $(BUILD)/mutants
 

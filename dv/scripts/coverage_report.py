@@ -64,8 +64,9 @@ def read_exclusions(path):
                 reason = []
                 continue
             words = text.split(None, 2)
-            if len(words) != 3 or words[0] not in ("function", "line"):
-                sys.exit(f"{path}:{number}: expected 'function FILE NAME' or 'line FILE TEXT'")
+            if len(words) != 3 or words[0] not in ("function", "line", "else"):
+                sys.exit(f"{path}:{number}: expected 'function FILE NAME', 'line FILE TEXT' "
+                         "or 'else FILE TEXT'")
             if not " ".join(reason):
                 sys.exit(f"{path}:{number}: exclusion without a reason")
             entries.append({"kind": words[0], "file": words[1], "what": words[2],
@@ -82,7 +83,7 @@ def resolve_exclusions(entries):
                 text = handle.read().splitlines()
         except OSError:
             continue
-        if entry["kind"] == "line":
+        if entry["kind"] in ("line", "else"):
             entry["lines"] = {n for n, line in enumerate(text, 1)
                               if line.strip() == entry["what"]}
             continue
@@ -151,15 +152,22 @@ def main():
     entries = read_exclusions(args.exclude) if args.exclude else []
     resolve_exclusions(entries)
     excluded = defaultdict(set)
+    excluded_else = defaultdict(set)
     problems = []
     for entry in entries:
         if not entry["lines"]:
             problems.append(f"{entry['where']}: exclusion matches no line of the RTL")
-        excluded[entry["file"]] |= entry["lines"]
+        if entry["kind"] == "else":
+            excluded_else[entry["file"]] |= entry["lines"]
+        else:
+            excluded[entry["file"]] |= entry["lines"]
+
+    def is_excluded(key):
+        return key[1] in excluded[key[0]] or (key[4] == "else" and key[1] in excluded_else[key[0]])
 
     # Excluded code must never run, or the exclusion is wrong.
     for key, count in counts.items():
-        if count and key[1] in excluded[key[0]]:
+        if count and is_excluded(key):
             problems.append(f"{key[0]}:{key[1]}: excluded, but ran {count} times")
 
     # Lines: a source line is hit when any point that spans it is hit.
@@ -169,7 +177,7 @@ def main():
     for key, count in counts.items():
         path, line = key[0], key[1]
         arm, lines = details[key]
-        if line in excluded[path]:
+        if is_excluded(key):
             continue
         if key[3] == "line":
             for number in lines:
@@ -201,8 +209,9 @@ def main():
     report.append(f"{'total':<28} {totals[0]:>6}/{totals[1]:<6} {line_percent:>6.1f} "
                   f"{totals[2]:>6}/{totals[3]:<6} {branch_percent:>6.1f}")
     if entries:
-        report.append(f"excluded: {sum(len(v) for v in excluded.values())} lines "
-                      f"by {len(entries)} entries of {args.exclude}")
+        report.append(f"excluded: {sum(len(v) for v in excluded.values())} source lines and "
+                      f"{sum(len(v) for v in excluded_else.values())} else arms by "
+                      f"{len(entries)} entries of {args.exclude}")
 
     # Cover properties and covergroups of the testbench and checkers
     report.append("")
