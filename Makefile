@@ -23,13 +23,12 @@ RESET_PORT := rst_n
 include syn/asap7.mk
 include tools/tools.mk
 
-.PHONY: ci lint test elab synth mutants tools-versions clean help
+.PHONY: ci lint test elab synth mutants formal coverage tools-versions clean help
 
 # CI
-# Set to mutants once the first unit's share of the mutant table runs clean,
-# with MUTANT_UNITS naming the units whose shares have joined.
-CI_MUTANTS :=
-CI_TARGETS := lint elab $(CI_MUTANTS) test
+# Every unit's share of the mutant table has joined (MUTANT_UNITS empty)
+CI_MUTANTS := mutants
+CI_TARGETS := lint elab $(CI_MUTANTS) formal coverage test
 
 ci:
 	@failed=""; \
@@ -39,7 +38,7 @@ ci:
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
 
 help:
-	@echo "make ci | lint | elab | test | test-NAME [SEED=n] | synth [SYN_TOP=module] | mutants"
+	@echo "make ci | lint | elab | test | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | mutants | formal | coverage"
 
 tools-versions:
 	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS)
@@ -80,7 +79,9 @@ elab-%:
 # Regression
 # Each line of the list: name, file list, top, seed, options, then words for
 # the test. Options are a dash or a comma list of known_fail, init=MODULE
-# (start MODULE from a random state) and gen=SCRIPT (vector generator). Words
+# (start MODULE from a random state), gen=SCRIPT (vector generator) and
+# check=SCRIPT (run on the file the test got as +RESULT_FILE=, after the
+# simulation passed). Words
 # that begin with + go to the simulator, and words that begin with -- go to
 # the generator, which is called with --seed and --out. The testbench gets
 # the seed as +seed= and, with a generator, the path given to --out as
@@ -96,12 +97,13 @@ $(REGRESS_MK): $(REGRESS_LIST)
 	@mkdir -p $(@D)
 	@sed -e 's/#.*//' $< | awk 'NF { \
 	  if (NF < 5) { print "$$(error " FILENAME ": " $$1 " has fewer than 5 fields)"; next } \
-	  name = $$1; flag = "-"; init = "-"; gen = ""; plus = ""; genargs = ""; \
+	  name = $$1; flag = "-"; init = "-"; gen = ""; check = ""; plus = ""; genargs = ""; \
 	  count = split($$5, option, ","); \
 	  for (i = 1; i <= count; i++) { \
 	    if (option[i] == "known_fail") flag = option[i]; \
 	    else if (option[i] ~ /^init=/) init = substr(option[i], 6); \
 	    else if (option[i] ~ /^gen=/) gen = substr(option[i], 5); \
+	    else if (option[i] ~ /^check=/) check = substr(option[i], 7); \
 	    else if (option[i] != "-") print "$$(error " name ": unknown option " option[i] ")"; } \
 	  for (i = 6; i <= NF; i++) { \
 	    if ($$i ~ /^--/) genargs = genargs " " $$i; else plus = plus " " $$i; } \
@@ -109,6 +111,7 @@ $(REGRESS_MK): $(REGRESS_LIST)
 	  print "test_list." name " := " $$2; print "test_top." name " := " $$3; \
 	  print "test_seed." name " := " $$4; print "test_init." name " := " init; \
 	  print "test_flag." name " := " flag; print "test_gen." name " := " gen; \
+	  print "test_check." name " := " check; \
 	  print "test_genargs." name " :=" genargs; print "test_plusargs." name " :=" plus }' > $@
 
 ifneq ($(wildcard $(REGRESS_LIST)),)
@@ -126,6 +129,8 @@ define run_test
 	@name=$(1); list=$(test_list.$(1)); log=$(TEST_DIR)/$(1).log; \
 	seed=$(or $(SEED),$(test_seed.$(1))); \
 	vectors=$(TEST_DIR)/$(1).vectors; plusargs="+seed=$$seed $(test_plusargs.$(1))"; \
+	results=$(TEST_DIR)/$(1).csv; \
+	$(if $(test_check.$(1)),rm -f $$results; plusargs="$$plusargs +RESULT_FILE=$$results";) \
 	status=0; verdict=""; \
 	if [ ! -f "$$list" ]; then verdict="SKIP"; reason="no file list $$list"; \
 	elif [ -n "$(test_gen.$(1))" ]; then \
@@ -146,6 +151,8 @@ define run_test
 	  elif [ -z "$$closing" ]; then verdict="FAIL"; reason="no closing line"; \
 	  elif [ $$fails -ne 0 ] || [ $$passed -eq 0 ]; then verdict="FAIL"; reason="$$closing"; \
 	  else verdict="PASS"; reason="$$closing"; fi; \
+	  $(if $(test_check.$(1)),if [ "$$verdict" = PASS ] && ! $(PYTHON) $(test_check.$(1)) $$results >> $$log 2>&1; \
+	    then verdict="FAIL"; reason="$(test_check.$(1)) failed (see $$log)"; fi;) \
 	fi; \
 	flag=$(filter known_fail,$(test_flag.$(1))); \
 	echo "$$verdict $$name seed=$$seed $${flag:+$$flag }($$reason)" | tee $(TEST_DIR)/$$name.result
@@ -214,6 +221,22 @@ mutants:
 	  --jobs $(JOBS) --wall $(MUTANT_WALL) --watchdog $(MUTANT_WATCHDOG) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
+# Formal proofs at GF(16), four lanes and t up to 2 (dv/formal). A run
+# passes only when the prover says so, so a bound not reached fails.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_RUNS := solver-prove solver-cover rx-order rx-detect
+SBY ?= sby
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
+
+formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal: $*"
+	@cd dv/formal && TMPDIR=/tmp $(SBY) -f -d ../../$(FORMAL_DIR)/$* \
+	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > ../../$(FORMAL_DIR)/$*.log 2>&1 \
+	  || { tail -n 20 ../../$(FORMAL_DIR)/$*.log; exit 1; }
+
 # Coverage
 # Line and branch coverage of the RTL, measured in Verilator because the
 # simulator counts none. Every unit test of the regression list that holds
@@ -240,7 +263,7 @@ COV_BUILD_JOBS ?= 4
 COV_CC_JOBS ?= 4
 COV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
-  -j $(COV_CC_JOBS) -CFLAGS -O2
+  --output-split 20000 --output-split-cfuncs 2000 -j $(COV_CC_JOBS) -CFLAGS -O1
 
 COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv dv/*/*/*.sv \
   dv/*/*.svh dv/*/*.f dv/*/*/*.f dv/models/*.v)
@@ -313,6 +336,8 @@ $(COV_DIR)/run/%.result:
 	  elif [ $$fails -ne 0 ] || [ $$passed -eq 0 ]; then verdict="FAIL"; reason="$$closing"; \
 	  elif [ ! -s $$dat ]; then verdict="FAIL"; reason="no coverage data"; \
 	  else verdict="PASS"; reason="$$closing"; fi; \
+	  $(if $(test_check.$(1)),if [ "$$verdict" = PASS ] && ! $(PYTHON) $(test_check.$(1)) $$results >> $$log 2>&1; \
+	    then verdict="FAIL"; reason="$(test_check.$(1)) failed (see $$log)"; fi;) \
 	fi; \
 	echo "$$verdict $$name seed=$$seed $$((SECONDS - start)) s ($$reason)" | tee $@
 

@@ -325,10 +325,15 @@ package acf_top_tests_pkg;
       acf_code c;
       means = '{12.0, 14.0, 16.0};
       c = default_code();
-      if (!$value$plusargs("RATE_FILE=%s", path)) path = "uc2_rate.csv";
-      fd = $fopen(path, "w");
-      if (fd == 0) acf_log::error({"cannot write ", path});
-      else $fdisplay(fd, "mean,n,t,words,uncorrectable");
+      // The SciPy check reads this file after the run
+      if (!$value$plusargs("RESULT_FILE=%s", path) && !$value$plusargs("RATE_FILE=%s", path))
+        path = "";
+      fd = 0;
+      if (path != "") begin
+        fd = $fopen(path, "w");
+        if (fd == 0) acf_log::error({"cannot write ", path});
+        else $fdisplay(fd, "mean,n,t,words,uncorrectable");
+      end
       env.sb.keep_finished = 1;
       foreach (means[m]) begin
         int uncorr;
