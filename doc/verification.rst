@@ -1,6 +1,84 @@
 Accordion-FEC verification
 ==========================
 
+Accordion-FEC is verified at three levels. Each hard unit has a testbench of
+its own with an independent model, the top level runs a class-based
+constrained-random testbench against a transaction-level reference model,
+and small-field proofs cover ordering and solver occupancy. Every test runs
+in the simulator from ``make test`` and in Verilator for coverage, with the
+bound checkers' assertions on.
+
+Reference model
+---------------
+
+The model (``dv/model``) decodes with the Euclidean algorithm and true field
+inversion, searches roots over the valid positions only, and corrects a word
+only when the result is a codeword within the radius ``2e + f <= 2*limit``.
+It is cross-checked against galois's ReedSolomon and reedsolo on vectors
+generated at test time from fixed seeds (``model_xcheck``), which include
+errors, erasures and words beyond capacity. Beyond capacity, small-field
+words get their expected verdict from an exhaustive search, so there the
+check does not rely on the libraries.
+
+Top-level testbench
+-------------------
+
+``dv/tb`` holds the environment: a channel model (random symbols, bursts,
+dead lanes and erasure marking), drivers for the receive, transmit and APB
+ports, monitors and a scoreboard. The scoreboard checks every output beat
+(data, poison, SOC and cycle) and every status field against the model, one
+output word per input word in order, and the registers and counters against
+its own register model. The tests are in ``dv/tests`` and are selected with
+``+TEST=``. The same tests run in three builds (default, four features
+removed, FCR = 1) through ``dv/tb/files.f``, ``files_min.f`` and
+``files_fcr1.f``.
+
+The uncorrectable-rate test writes its counts to a file, and
+``dv/scripts/uc2_rate_check.py`` compares them with the binomial tail from
+SciPy. The regression list runs the script after the simulation, and the
+test fails if a count lies outside three standard deviations.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys at SYM_W = 4, LANES = 4, T_MAX = 2 and
+N_MAX = 15, where K_CHIEN is 27 and LATENCY is 43.
+
+=============== ================================================ ==============
+Run             Property                                         Result
+=============== ================================================ ==============
+solver prove    no engine loaded while busy, no queue overflow   proved by
+                or underflow, in-order issue, one locator write  k-induction
+                per iterated word before its Chien read          (depth 20)
+solver cover    the covers of the solver harness                 all reached
+rx order        one output word per input word in order, exact   bounded, 50
+                correct-mode timing and status, cut words        cycles
+                bit-exact and poisoned
+rx detect       detect-only beat timing, data and status         bounded, 20
+                                                                 cycles
+=============== ================================================ ==============
+
+The receive-path runs start words only in the first 10 cycles, use the
+default code (``rx order``, with zero data and erasures) or a fixed
+detect-only code (``rx detect``, free data and erasures), and start the
+datapath flops at zero. Code switching is not covered formally. A run with
+free legal codes reached 29 of 50 steps in 17 minutes and was left out.
+Each property is also a concurrent assertion in
+``dv/formal/acf_formal_sva.sv``, which the simulator runs in
+``formal_sva``.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once with shuf
+across the units, 15 in control logic and 15 in the datapath.
+``make mutants`` applies each to a copy of the sources and runs the test the
+table names. In the last run 25 were killed and 4 were proved equivalent by
+eqy (``dv/mutants/equiv``). One row (m17, the default of the Forney push
+rotation) is waived, because it is equivalent only while the Chien unit
+pushes at most LANES entries, and that proof takes about 47 CPU minutes. One
+row drawn first did not build and was replaced by a later draw.
+
 Coverage
 --------
 
@@ -85,20 +163,18 @@ acf_ribm.v                  36 of 36       100   30 of 30       100
 acf_solver.v                12 of 12       100   28 of 28       100
 acf_syndrome.v              12 of 12       100   18 of 18       100
 include/acf_gf.vh           9 of 9         100   4 of 4         100
-mem/acf_ram_1r1w.v          2 of 2         100   3 of 4         75
-Total                       452 of 452     100   462 of 463     99.8
+mem/acf_ram_1r1w.v          2 of 2         100   3 of 3         100
+Total                       452 of 452     100   462 of 462     100
 =========================== ============== ===== ============== =====
 
-The one arm missed is the idle side of ``if (rd_en)`` in the flop version of
-the RAM wrapper, so no flop-based RAM in these tests ever skipped a read. We
-have not yet checked whether a shipped instance can.
+The idle side of ``if (rd_en)`` in the flop version of the RAM wrapper is
+excluded. In both shipped builds the only RAM small enough for flops is the
+Chien schedule, which reads every cycle.
 
 All 42 runs passed: 18 unit tests, 13 top-level tests in the default build
-and 11 in the reduced build. On a shared and heavily loaded machine the builds
-took from under a minute (``acf_corrector``) to close to an hour (the top
-level, in either build), so the figures were gathered with the target's own
-build and run rules, called a few at a time, rather than with one ``make
-coverage`` call.
+and 11 in the reduced build. The builds split Verilator's output into many
+small files and compile them at ``-O1``, which brought a top-level build from
+close to an hour to about three minutes on 8 cores.
 
 Cover points
 ~~~~~~~~~~~~
