@@ -190,7 +190,11 @@ the word schedule of 128 descriptors, verdicts and zero flags indexed by
 SEQ. It reads beat b at ``V + LATENCY + b - READ_LEAD``, applies the error
 row when the word's verdict is ok and the row is valid, and drives the output
 and status of the interface specification. Changed symbols and bits are
-counted on the applied error rows.
+counted on the applied error rows. One status per word comes from an in-order
+walker over the word schedule, which takes a word's record in the cycle it
+arrives. The walker keeps a detect-only status from overtaking the status of
+an earlier correct-mode word, which is due two cycles after that word's last
+beat.
 
 Encoder: framing and code switch (``acf_enc_frame``), a second syndrome
 instance over the message with parity and pad lanes zeroed, the evaluator
