@@ -33,7 +33,7 @@ CI_TARGETS := lint elab $(CI_MUTANTS) formal coverage test
 ci:
 	@failed=""; \
 	for target in $(CI_TARGETS); do \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	  $(MAKE) --no-print-directory -j$(JOBS) $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
 
