@@ -163,18 +163,21 @@ acf_ribm.v                  36 of 36       100   30 of 30       100
 acf_solver.v                12 of 12       100   28 of 28       100
 acf_syndrome.v              12 of 12       100   18 of 18       100
 include/acf_gf.vh           9 of 9         100   4 of 4         100
-mem/acf_ram_1r1w.v          2 of 2         100   3 of 3         100
-Total                       452 of 452     100   462 of 462     100
+mem/acf_ram_1r1w.v          2 of 2         100   4 of 4         100
+Total                       452 of 452     100   463 of 463     100
 =========================== ============== ===== ============== =====
 
 The idle side of ``if (rd_en)`` in the flop version of the RAM wrapper is
-excluded. In both shipped builds the only RAM small enough for flops is the
-Chien schedule, which reads every cycle.
+reached only by ``formal_sva``, whose small field makes the solver queue a
+flop RAM. In both shipped builds the only flop RAM is the Chien schedule,
+which reads every cycle.
 
-All 42 runs passed: 18 unit tests, 13 top-level tests in the default build
-and 11 in the reduced build. The builds split Verilator's output into many
-small files and compile them at ``-O1``, which brought a top-level build from
-close to an hour to about three minutes on 8 cores.
+All 74 runs passed in the last ``make ci``: every unit and top-level test of
+the regression list except the two model tests, and the coverage section's
+own list of top-level tests in the default and reduced builds. The builds
+split Verilator's output into many small files and compile them at ``-O1``,
+which brought a top-level build from close to an hour to about three minutes
+on 8 cores.
 
 Cover points
 ~~~~~~~~~~~~
