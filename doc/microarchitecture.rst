@@ -25,6 +25,7 @@ acf_chien      locator and evaluator at LANES positions per beat, roots
                compacted into the Forney queue, root count check
 acf_forney     64-entry queue, four lanes, eight gather rows, error rows
 acf_corrector  delay and error buffers, word schedule, output and status
+acf_rx         the receive path, ingress through corrector, as one module
 acf_encoder    systematic encoder with its own schedule and buffer
 acf_regs       APB4 registers, code shadows, counters, histogram
 acf_ram_1r1w   RAM wrapper, register-file macros above 4,096 bits

@@ -92,7 +92,7 @@ from the runs listed under "Runs".
 
 A line counts when Verilator places a coverage point on it, which it does for
 statements in ``always`` blocks and functions. Continuous assignments carry no
-point, so ``acf_top.v``, which holds only instances and assignments, has none.
+point, so ``acf_top.v`` and ``acf_rx.v``, which hold only instances, have none.
 Verilator has no separate branch option. Its line coverage already places one
 point on each arm of a decision, and we count those arms as branches. A branch
 is an arm of an ``if`` or ``case`` statement (a ``default`` arm included) or

@@ -8,6 +8,7 @@ acf_solver.v
 acf_chien.v
 acf_forney.v
 acf_corrector.v
+acf_rx.v
 acf_enc_frame.v
 acf_enc_parity.v
 acf_enc_out.v

@@ -1,6 +1,4 @@
-// Accordion-FEC top level: receive decoder, transmit encoder and APB4 registers.
-// The receive path runs ingress, syndrome, solver, Chien, Forney and corrector
-// on one clock, every word scheduled from its virtual start V.
+// Accordion-FEC top level: receive path, transmit encoder and APB4 registers
 module acf_top #(
     parameter integer SYM_W = 10,
     parameter integer LANES = 32,
@@ -106,51 +104,11 @@ module acf_top #(
   wire enc_code_take;
   wire [CODE_W-1:0] enc_code_active;
 
-  // Ingress
+  // Receive path
   wire [TS_W-1:0] ing_ts_now;
-  wire ing_row_wr_s1;
-  wire [ROW_W-1:0] ing_row_addr_s1;
-  wire [DATA_W-1:0] ing_row_data_s1;
-  wire ing_row_first_s1;
-  wire ing_row_detect_s1;
-  wire [TS_W-1:0] ing_row_ts_s1;
   wire ing_stray_s1;
-  wire ing_beat_valid_s2;
-  wire ing_beat_first_s2;
-  wire [DATA_W-1:0] ing_beat_data_s2;
-  wire ing_wend_valid_s2;
-  wire [WD_W-1:0] ing_wend_desc_s2;
-  wire [NSYN*SYM_W-1:0] ing_wend_eras_s2;
 
-  // Syndrome record
-  wire syn_rec_valid;
-  wire [WD_W-1:0] syn_rec_desc;
-  wire [NSYN*SYM_W-1:0] syn_rec_eras;
-  wire [NSYN*SYM_W-1:0] syn_rec_syn;
-  wire syn_rec_zero;
-
-  // Locator buffer read
-  wire chn_lb_rd_en;
-  wire [SLOT_W-1:0] chn_lb_rd_slot;
-  wire [LB_W-1:0] slv_lb_rd_data;
-  wire slv_lb_rd_written;
-
-  // Forney queue push and verdict
-  wire chn_fq_push;
-  wire [ROW_W-1:0] chn_fq_row;
-  wire [T_W-1:0] chn_fq_t;
-  wire [LCNT_W-1:0] chn_fq_count;
-  wire [LANES*FE_W-1:0] chn_fq_entries;
-  wire chn_vrd_valid;
-  wire [SEQ_W-1:0] chn_vrd_seq;
-  wire chn_vrd_ok;
-
-  // Error rows
-  wire fny_err_wr;
-  wire [ROW_W-1:0] fny_err_row;
-  wire [DATA_W-1:0] fny_err_data;
-
-  acf_ingress #(
+  acf_rx #(
       .SYM_W(SYM_W),
       .LANES(LANES),
       .T_MAX(T_MAX),
@@ -161,7 +119,7 @@ module acf_top #(
       .ENCODER_EN(ENCODER_EN),
       .DETECT_EN(DETECT_EN),
       .HISTOGRAM_EN(HISTOGRAM_EN)
-  ) u_ingress (
+  ) u_rx (
       .clk(clk),
       .rst_n(rst_n),
       .rx_in_valid(rx_in_valid),
@@ -173,168 +131,18 @@ module acf_top #(
       .ing_code_take(ing_code_take),
       .ing_code_active(ing_code_active),
       .ing_ts_now(ing_ts_now),
-      .ing_row_wr_s1(ing_row_wr_s1),
-      .ing_row_addr_s1(ing_row_addr_s1),
-      .ing_row_data_s1(ing_row_data_s1),
-      .ing_row_first_s1(ing_row_first_s1),
-      .ing_row_detect_s1(ing_row_detect_s1),
-      .ing_row_ts_s1(ing_row_ts_s1),
       .ing_stray_s1(ing_stray_s1),
-      .ing_beat_valid_s2(ing_beat_valid_s2),
-      .ing_beat_first_s2(ing_beat_first_s2),
-      .ing_beat_data_s2(ing_beat_data_s2),
-      .ing_wend_valid_s2(ing_wend_valid_s2),
-      .ing_wend_desc_s2(ing_wend_desc_s2),
-      .ing_wend_eras_s2(ing_wend_eras_s2)
-  );
-
-  acf_syndrome #(
-      .SYM_W(SYM_W),
-      .LANES(LANES),
-      .T_MAX(T_MAX),
-      .N_MAX(N_MAX),
-      .FIELD_POLY(FIELD_POLY),
-      .FCR(FCR),
-      .ERASURE_EN(ERASURE_EN),
-      .ENCODER_EN(ENCODER_EN),
-      .DETECT_EN(DETECT_EN),
-      .HISTOGRAM_EN(HISTOGRAM_EN)
-  ) u_syndrome (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_beat_valid(ing_beat_valid_s2),
-      .in_beat_first(ing_beat_first_s2),
-      .in_beat_data(ing_beat_data_s2),
-      .in_wend_valid(ing_wend_valid_s2),
-      .in_wend_desc(ing_wend_desc_s2),
-      .in_wend_eras(ing_wend_eras_s2),
-      .syn_rec_valid(syn_rec_valid),
-      .syn_rec_desc(syn_rec_desc),
-      .syn_rec_eras(syn_rec_eras),
-      .syn_rec_syn(syn_rec_syn),
-      .syn_rec_zero(syn_rec_zero)
-  );
-
-  acf_solver #(
-      .SYM_W(SYM_W),
-      .LANES(LANES),
-      .T_MAX(T_MAX),
-      .N_MAX(N_MAX),
-      .FIELD_POLY(FIELD_POLY),
-      .FCR(FCR),
-      .ERASURE_EN(ERASURE_EN),
-      .ENCODER_EN(ENCODER_EN),
-      .DETECT_EN(DETECT_EN),
-      .HISTOGRAM_EN(HISTOGRAM_EN)
-  ) u_solver (
-      .clk(clk),
-      .rst_n(rst_n),
-      .syn_rec_valid(syn_rec_valid),
-      .syn_rec_desc(syn_rec_desc),
-      .syn_rec_eras(syn_rec_eras),
-      .syn_rec_syn(syn_rec_syn),
-      .chn_lb_rd_en(chn_lb_rd_en),
-      .chn_lb_rd_slot(chn_lb_rd_slot),
-      .slv_lb_rd_data(slv_lb_rd_data),
-      .slv_lb_rd_written(slv_lb_rd_written)
-  );
-
-  acf_chien #(
-      .SYM_W(SYM_W),
-      .LANES(LANES),
-      .T_MAX(T_MAX),
-      .N_MAX(N_MAX),
-      .FIELD_POLY(FIELD_POLY),
-      .FCR(FCR),
-      .ERASURE_EN(ERASURE_EN),
-      .ENCODER_EN(ENCODER_EN),
-      .DETECT_EN(DETECT_EN),
-      .HISTOGRAM_EN(HISTOGRAM_EN)
-  ) u_chien (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ing_ts_now(ing_ts_now),
-      .syn_rec_valid(syn_rec_valid),
-      .syn_rec_desc(syn_rec_desc),
-      .chn_lb_rd_en(chn_lb_rd_en),
-      .chn_lb_rd_slot(chn_lb_rd_slot),
-      .slv_lb_rd_data(slv_lb_rd_data),
-      .slv_lb_rd_written(slv_lb_rd_written),
-      .chn_fq_push(chn_fq_push),
-      .chn_fq_row(chn_fq_row),
-      .chn_fq_t(chn_fq_t),
-      .chn_fq_count(chn_fq_count),
-      .chn_fq_entries(chn_fq_entries),
-      .chn_vrd_valid(chn_vrd_valid),
-      .chn_vrd_seq(chn_vrd_seq),
-      .chn_vrd_ok(chn_vrd_ok)
-  );
-
-  acf_forney #(
-      .SYM_W(SYM_W),
-      .LANES(LANES),
-      .T_MAX(T_MAX),
-      .N_MAX(N_MAX),
-      .FIELD_POLY(FIELD_POLY),
-      .FCR(FCR),
-      .ERASURE_EN(ERASURE_EN),
-      .ENCODER_EN(ENCODER_EN),
-      .DETECT_EN(DETECT_EN),
-      .HISTOGRAM_EN(HISTOGRAM_EN)
-  ) u_forney (
-      .clk(clk),
-      .rst_n(rst_n),
-      .chn_fq_push(chn_fq_push),
-      .chn_fq_row(chn_fq_row),
-      .chn_fq_t(chn_fq_t),
-      .chn_fq_count(chn_fq_count),
-      .chn_fq_entries(chn_fq_entries),
-      .fny_err_wr(fny_err_wr),
-      .fny_err_row(fny_err_row),
-      .fny_err_data(fny_err_data)
-  );
-
-  acf_corrector #(
-      .SYM_W(SYM_W),
-      .LANES(LANES),
-      .T_MAX(T_MAX),
-      .N_MAX(N_MAX),
-      .FIELD_POLY(FIELD_POLY),
-      .FCR(FCR),
-      .ERASURE_EN(ERASURE_EN),
-      .ENCODER_EN(ENCODER_EN),
-      .DETECT_EN(DETECT_EN),
-      .HISTOGRAM_EN(HISTOGRAM_EN)
-  ) u_corrector (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ing_ts_now(ing_ts_now),
-      .ing_row_wr_s1(ing_row_wr_s1),
-      .ing_row_addr_s1(ing_row_addr_s1),
-      .ing_row_data_s1(ing_row_data_s1),
-      .ing_row_first_s1(ing_row_first_s1),
-      .ing_row_detect_s1(ing_row_detect_s1),
-      .ing_row_ts_s1(ing_row_ts_s1),
-      .syn_rec_valid(syn_rec_valid),
-      .syn_rec_desc(syn_rec_desc),
-      .syn_rec_zero(syn_rec_zero),
-      .chn_vrd_valid(chn_vrd_valid),
-      .chn_vrd_seq(chn_vrd_seq),
-      .chn_vrd_ok(chn_vrd_ok),
-      .fny_err_wr(fny_err_wr),
-      .fny_err_row(fny_err_row),
-      .fny_err_data(fny_err_data),
-      .cor_out_valid(rx_out_valid),
-      .cor_out_soc(rx_out_soc),
-      .cor_out_data(rx_out_data),
-      .cor_out_poison(rx_out_poison),
-      .cor_sts_valid(rx_sts_valid),
-      .cor_sts_uncorr(rx_sts_uncorr),
-      .cor_sts_detect(rx_sts_detect),
-      .cor_sts_cut(rx_sts_cut),
-      .cor_sts_symbols(rx_sts_symbols),
-      .cor_sts_bits(rx_sts_bits),
-      .cor_sts_erasures(rx_sts_erasures)
+      .rx_out_valid(rx_out_valid),
+      .rx_out_soc(rx_out_soc),
+      .rx_out_data(rx_out_data),
+      .rx_out_poison(rx_out_poison),
+      .rx_sts_valid(rx_sts_valid),
+      .rx_sts_uncorr(rx_sts_uncorr),
+      .rx_sts_detect(rx_sts_detect),
+      .rx_sts_cut(rx_sts_cut),
+      .rx_sts_symbols(rx_sts_symbols),
+      .rx_sts_bits(rx_sts_bits),
+      .rx_sts_erasures(rx_sts_erasures)
   );
 
   acf_encoder #(

@@ -75,7 +75,7 @@ module acf_formal_rx #(
   logic [F_W-1:0] rx_sts_erasures;
   logic ing_code_take;
 
-  acf_formal_rx_units #(
+  acf_rx #(
       .SYM_W(SYM_W),
       .LANES(LANES),
       .T_MAX(T_MAX),
@@ -96,6 +96,9 @@ module acf_formal_rx #(
       .reg_rx_pend_valid(reg_rx_pend_valid),
       .reg_rx_pend_code(reg_rx_pend_code),
       .ing_code_take(ing_code_take),
+      .ing_code_active(),
+      .ing_ts_now(),
+      .ing_stray_s1(),
       .rx_out_valid(rx_out_valid),
       .rx_out_soc(rx_out_soc),
       .rx_out_data(rx_out_data),

@@ -512,7 +512,7 @@ module acf_rx_sva #(
 
 endmodule
 
-bind acf_formal_rx_units acf_rx_sva #(
+bind acf_rx acf_rx_sva #(
     .SYM_W(SYM_W),
     .LANES(LANES),
     .T_MAX(T_MAX),

@@ -11,8 +11,8 @@ detect: depth 20
 abc bmc3
 
 [script]
-order: read_slang -G INPUT_CYCLES=10 -G FIXED_CODE=1 -G FREE_DATA=0 -G FREE_ERASE=0 -G DETECT_ONLY=0 acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_formal_rx_units.sv acf_formal_rx.sv --top acf_formal_rx
-detect: read_slang -G INPUT_CYCLES=10 -G FIXED_CODE=1 -G FREE_DATA=1 -G FREE_ERASE=1 -G DETECT_ONLY=1 acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_formal_rx_units.sv acf_formal_rx.sv --top acf_formal_rx
+order: read_slang -G INPUT_CYCLES=10 -G FIXED_CODE=1 -G FREE_DATA=0 -G FREE_ERASE=0 -G DETECT_ONLY=0 acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv --top acf_formal_rx
+detect: read_slang -G INPUT_CYCLES=10 -G FIXED_CODE=1 -G FREE_DATA=1 -G FREE_ERASE=1 -G DETECT_ONLY=1 acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv --top acf_formal_rx
 prep -top acf_formal_rx
 setundef -init -zero
 opt_dff -sat
@@ -30,5 +30,5 @@ opt_clean
 ../../rtl/acf_chien.v
 ../../rtl/acf_forney.v
 ../../rtl/acf_corrector.v
-acf_formal_rx_units.sv
+../../rtl/acf_rx.v
 acf_formal_rx.sv

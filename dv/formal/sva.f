@@ -8,6 +8,6 @@
 ../../rtl/acf_chien.v
 ../../rtl/acf_forney.v
 ../../rtl/acf_corrector.v
-acf_formal_rx_units.sv
+../../rtl/acf_rx.v
 acf_formal_sva.sv
 tb_formal_sva.sv

@@ -38,7 +38,7 @@ module tb_formal_sva;
 
   always #5 clk = ~clk;
 
-  acf_formal_rx_units #(
+  acf_rx #(
       .SYM_W(SYM_W),
       .LANES(LANES),
       .T_MAX(T_MAX),
@@ -54,6 +54,9 @@ module tb_formal_sva;
       .reg_rx_pend_valid(reg_rx_pend_valid),
       .reg_rx_pend_code(reg_rx_pend_code),
       .ing_code_take(ing_code_take),
+      .ing_code_active(),
+      .ing_ts_now(),
+      .ing_stray_s1(),
       .rx_out_valid(rx_out_valid),
       .rx_out_soc(rx_out_soc),
       .rx_out_data(rx_out_data),

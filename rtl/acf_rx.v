@@ -1,10 +1,13 @@
-// Receive units of the top level, wired alike, with the code registers left out
-module acf_formal_rx_units #(
-    parameter integer SYM_W = 4,
-    parameter integer LANES = 4,
-    parameter integer T_MAX = 2,
-    parameter integer N_MAX = 15,
-    parameter integer FIELD_POLY = 'h13,
+// Receive path: ingress, syndrome, solver, Chien, Forney and corrector.
+// Every word is scheduled from its virtual start V, so the back end runs at
+// fixed offsets from V whatever the code, and the solve is the one elastic
+// step. The code registers stay outside, in the register block.
+module acf_rx #(
+    parameter integer SYM_W = 10,
+    parameter integer LANES = 32,
+    parameter integer T_MAX = 15,
+    parameter integer N_MAX = 544,
+    parameter integer FIELD_POLY = 'h409,
     parameter integer FCR = 0,
     parameter integer ERASURE_EN = 1,
     parameter integer ENCODER_EN = 1,
@@ -20,6 +23,9 @@ module acf_formal_rx_units #(
     reg_rx_pend_valid,
     reg_rx_pend_code,
     ing_code_take,
+    ing_code_active,
+    ing_ts_now,
+    ing_stray_s1,
     rx_out_valid,
     rx_out_soc,
     rx_out_data,
@@ -37,17 +43,30 @@ module acf_formal_rx_units #(
 
   input wire clk;
   input wire rst_n;
+
+  // Receive in
   input wire rx_in_valid;
   input wire rx_in_soc;
   input wire [DATA_W-1:0] rx_in_data;
   input wire [LANES-1:0] rx_in_erase;
+
+  // Code registers
   input wire reg_rx_pend_valid;
   input wire [CODE_W-1:0] reg_rx_pend_code;
   output wire ing_code_take;
+  output wire [CODE_W-1:0] ing_code_active;
+
+  // Cycle count and stray beats
+  output wire [TS_W-1:0] ing_ts_now;
+  output wire ing_stray_s1;
+
+  // Receive out
   output wire rx_out_valid;
   output wire rx_out_soc;
   output wire [DATA_W-1:0] rx_out_data;
   output wire rx_out_poison;
+
+  // Word status
   output wire rx_sts_valid;
   output wire rx_sts_uncorr;
   output wire rx_sts_detect;
@@ -56,30 +75,34 @@ module acf_formal_rx_units #(
   output wire [BITCNT_W-1:0] rx_sts_bits;
   output wire [F_W-1:0] rx_sts_erasures;
 
-  wire [CODE_W-1:0] ing_code_active;
-  wire [TS_W-1:0] ing_ts_now;
+  // Ingress
   wire ing_row_wr_s1;
   wire [ROW_W-1:0] ing_row_addr_s1;
   wire [DATA_W-1:0] ing_row_data_s1;
   wire ing_row_first_s1;
   wire ing_row_detect_s1;
   wire [TS_W-1:0] ing_row_ts_s1;
-  wire ing_stray_s1;
   wire ing_beat_valid_s2;
   wire ing_beat_first_s2;
   wire [DATA_W-1:0] ing_beat_data_s2;
   wire ing_wend_valid_s2;
   wire [WD_W-1:0] ing_wend_desc_s2;
   wire [NSYN*SYM_W-1:0] ing_wend_eras_s2;
+
+  // Syndrome record
   wire syn_rec_valid;
   wire [WD_W-1:0] syn_rec_desc;
   wire [NSYN*SYM_W-1:0] syn_rec_eras;
   wire [NSYN*SYM_W-1:0] syn_rec_syn;
   wire syn_rec_zero;
+
+  // Locator buffer read
   wire chn_lb_rd_en;
   wire [SLOT_W-1:0] chn_lb_rd_slot;
   wire [LB_W-1:0] slv_lb_rd_data;
   wire slv_lb_rd_written;
+
+  // Forney queue push and verdict
   wire chn_fq_push;
   wire [ROW_W-1:0] chn_fq_row;
   wire [T_W-1:0] chn_fq_t;
@@ -88,6 +111,8 @@ module acf_formal_rx_units #(
   wire chn_vrd_valid;
   wire [SEQ_W-1:0] chn_vrd_seq;
   wire chn_vrd_ok;
+
+  // Error rows
   wire fny_err_wr;
   wire [ROW_W-1:0] fny_err_row;
   wire [DATA_W-1:0] fny_err_data;
