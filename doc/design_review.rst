@@ -54,8 +54,11 @@ Serious
        (5, 0, 0, 0) and a constant locator, and was passed as corrected.
        At t = 3 a degree-2 locator with two valid roots and L = 3 also
        passed.
-     - A word is corrected only when deg Lambda = L, the root count is L,
-       the evaluator degree is below L and 2L - f <= 2 limit.
+     - A word is corrected only when deg Lambda = L, the root count is L
+       and 2L - f <= 2 limit. The plan also asked for the evaluator degree
+       to be below L. The RTL does not check it, because the engine's
+       evaluator has degree below L whenever deg Lambda = L (the locator
+       buffer entry in the microarchitecture page shows why).
      - ``top_review_t2`` and ``top_uc2_beyond``
    * - 6
      - A word cut after a long input gap was scheduled from its last beat,
