@@ -242,7 +242,8 @@ most recent low-word read. Address bits 1:0 are ignored.
 ======= ============ ====== ==================================================
 Offset  Name         Access Contents
 ======= ============ ====== ==================================================
-0x000   ID           RO     0xACF0_0100
+0x000   ID           RO     0xACF0_0100: [31:16] block code 0xACF0,
+                            [15:8] major and [7:0] minor release (1.0)
 0x004   FEATURES     RO     [0] erasures, [1] encoder, [2] detect-only,
                             [3] histogram, [4] FCR, [15:8] LANES,
                             [23:16] T_MAX, [31:24] SYM_W

@@ -96,7 +96,12 @@ module acf_regs #(
   localparam [11:0] ADDR_TX_ACTIVE = 12'h01C;
   localparam [5:0] PAGE_STATS = 6'h01;
   localparam [4:0] PAGE_HIST = 5'h01;
-  localparam [31:0] ID_VALUE = 32'hACF0_0100;
+
+  // Block code and release 1.0
+  localparam [15:0] ID_BLOCK = 16'hACF0;
+  localparam [7:0] ID_MAJOR = 8'd1;
+  localparam [7:0] ID_MINOR = 8'd0;
+  localparam [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // Statistics counters, at 0x040 + 8 * index
   localparam integer STAT_WORDS = 0;

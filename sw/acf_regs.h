@@ -4,8 +4,14 @@
 
 /* Accordion-FEC APB4 registers */
 
-#define ACF_ID 0x000u  /* RO: Block identifier */
+#define ACF_ID 0x000u  /* RO: Block identifier and release */
 #define ACF_ID_VALUE 0xACF00100u
+#define ACF_ID_MINOR_SHIFT 0u  /* release, minor number */
+#define ACF_ID_MINOR_MASK 0x000000FFu
+#define ACF_ID_MAJOR_SHIFT 8u  /* release, major number */
+#define ACF_ID_MAJOR_MASK 0x0000FF00u
+#define ACF_ID_BLOCK_SHIFT 16u  /* block code, 0xACF0 */
+#define ACF_ID_BLOCK_MASK 0xFFFF0000u
 
 #define ACF_FEATURES 0x004u  /* RO: Build options */
 #define ACF_FEATURES_ERASURE_SHIFT 0u  /* erasure decoding present */
