@@ -22,10 +22,6 @@ localparam integer EXP_W = SYM_W;
 
 // Storage depths
 localparam integer TS_W = 8;
-localparam integer ROW_W = 7;
-localparam integer ROWS = 1 << ROW_W;
-localparam integer SEQ_W = 7;
-localparam integer WORDS = 1 << SEQ_W;
 localparam integer SLOT_W = 6;
 localparam integer SLOTS = 1 << SLOT_W;
 localparam integer SQ_DEPTH = 16;
@@ -43,6 +39,16 @@ localparam integer READ_LEAD = 2;
 localparam integer LATENCY = K_CHIEN + CHIEN_PUSH + FQ_BACKLOG + FORNEY_DELAY + READ_LEAD + 1;
 localparam integer D_BYPASS = 4;
 localparam integer ENC_LATENCY = (B_MAX + 3 > 10) ? B_MAX + 3 : 10;
+
+// Delay-buffer rows and word schedule
+// A row is held from its arrival for at most LATENCY cycles plus the beats of
+// the one open word, and every word in flight has at least one row, so both
+// stores need LATENCY + B_MAX + 1 entries (128 at full size, 64 at the formal
+// size).
+localparam integer ROW_W = acf_clog2(LATENCY + B_MAX + 1);
+localparam integer ROWS = 1 << ROW_W;
+localparam integer SEQ_W = ROW_W;
+localparam integer WORDS = 1 << SEQ_W;
 
 // Code word: n, t, limit, detect-only
 localparam integer CD_N = 0;
