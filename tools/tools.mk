@@ -45,3 +45,12 @@ STA_RUN = STA_NETLIST=$(1) STA_TOP=$(2) STA_SDC=$(3) STA_OUT=$(4) \
 # Versions, for the build log
 TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; \
   $(LAYPNR) -version; $(EQCHECK) --version
+
+# Gate-level simulation
+# $(call GATE_SIM_RUN,file list,top,seed,plusargs,netlist,cell model files)
+# Timing paths and checks are off, so every cell switches in zero time.
+# Nothing sets an initial value, so flops and macro outputs start at X.
+GATE_SIM_THREADS ?= 2
+GATE_SIM_RUN = $(POPPY) sim -nospecify --threads $(GATE_SIM_THREADS) \
+  --build-threads $(GATE_SIM_THREADS) -F $(1) $(5) $(addprefix -v ,$(6)) \
+  --top $(2) --seed $(3) $(4)
