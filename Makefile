@@ -247,7 +247,8 @@ COV_DIR := $(BUILD)/coverage
 COV_THRESHOLD := 90
 COV_EXCLUDE := lint/coverage_exclude.txt
 COV_TIMEOUT ?= 1800
-COV_SKIP := model_xcheck model_random
+# The reset test looks for X, which Verilator's two states never show
+COV_SKIP := model_xcheck model_random reset_x
 COV_TOP_TESTS := uc1_random latency uc2_beyond uc2_rate review_erasures \
   review_positions review_t2 uc3_switch backlog gaps_random uc4_erasures \
   uc5_encoder uc6_reset
