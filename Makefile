@@ -209,6 +209,9 @@ check-pdk:
 	  [ -f "$$file" ] || { echo "synth: missing $$file (set FLOW_HOME or PLATFORM_DIR)"; missing=1; }; \
 	done; exit $$missing
 
+# Gate-level checks, outside CI
+include dv/gate/gate.mk
+
 # Mutants
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
