@@ -128,6 +128,19 @@ module tb_reset_x;
     rx_out_valid
   };
 
+  // Data and status outputs, checked only where every output must be low
+  wire [2*DATA_W+32+3+5+9+5-1:0] others = {
+    rx_out_data,
+    rx_sts_uncorr,
+    rx_sts_detect,
+    rx_sts_cut,
+    rx_sts_symbols,
+    rx_sts_bits,
+    rx_sts_erasures,
+    tx_out_data,
+    prdata
+  };
+
   // Clock
   initial begin
     clk = 0;
@@ -158,9 +171,9 @@ module tb_reset_x;
     if (failures <= MAX_PRINTS) $display("cycle %0d, %s: %s", cycle, phase, msg);
   endfunction
 
-  // Known in every check, low in reset and up to the first rising edge after
-  // it, and low in the cycle behind that edge.
-  function automatic void check_controls(string where);
+  // Control outputs are known in every check. Every output is low in reset,
+  // up to the first rising edge after it and in the cycle behind that edge.
+  function automatic void check_outputs(string where);
     bit bad = 0;
     bit expect_low = in_reset || after_release <= 2;
     for (int i = 0; i < CONTROLS; i++) begin
@@ -173,6 +186,10 @@ module tb_reset_x;
       end
       if (controls[i] === 1'b1) seen_high[i] = 1;
     end
+    if (expect_low && others !== '0) begin
+      fail($sformatf("data or status output not low %s", where));
+      bad = 1;
+    end
     checks++;
     if (bad) failed_checks++;
   endfunction
@@ -182,7 +199,7 @@ module tb_reset_x;
     if (checking) begin
       if (!in_reset) after_release++;
       where = in_reset ? "during reset" : $sformatf("in cycle %0d after reset", after_release);
-      check_controls(where);
+      check_outputs(where);
       if (in_reset) reset_checks++;
       else if (phase == "idle") idle_checks++;
       else traffic_checks++;
@@ -386,7 +403,7 @@ module tb_reset_x;
     rst_n = 0;
     checking = 1;
     #(CLOCK_PERIOD / 10);
-    check_controls("just after reset was asserted");
+    check_outputs("just after reset was asserted");
     reset_checks++;
     all_unknown();
     repeat (cycles) drive_edge();
