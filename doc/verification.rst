@@ -200,3 +200,135 @@ Checker                Cover property                      Hits
 ``acf_syndrome_chk``   ``c_zero_record``                   12696
 ``acf_syndrome_chk``   ``c_back_to_back``                  29795
 ====================== =================================== ======
+
+Gate-level checks
+-----------------
+
+Two release checks run on the synthesized netlist of the default build,
+outside the per-landing CI. The simulator reads the netlist with the
+platform's ASAP7 cell models and the register-file model of ``dv/models``,
+with timing paths and checks off, so every cell switches in zero time. No
+initial value is set anywhere, so every flop and every macro output starts
+at X. ``dv/gate/acf_top_gate.sv`` stands in for ``acf_top`` and instantiates
+the netlist, so the testbenches run unchanged. It stops at time zero when it
+is given parameters other than the default build's. The bound checkers are
+left out of the gate-level file lists, because the units they bind to do not
+exist in a flat netlist.
+
+======================= ====================================================
+Target                  Effect
+======================= ====================================================
+``make gate-sim``       ``uc1_random`` on the netlist, 2,000 words by default
+                        (``GATE_WORDS``), seed 1 (``GATE_SEED``)
+``make gate-reset-x``   the reset test below on the netlist
+``make gate``           both, one after the other
+======================= ====================================================
+
+Each target synthesizes first when ``build/synth/acf_top`` holds no netlist
+or one older than the RTL. Another netlist can be given as ``GATE_NETLIST``,
+and it is then taken as it is. A missing netlist or cell model fails the
+target, and so does a cell without a model, which the simulator cannot
+elaborate. A run passes as a test of the regression does, with exit status
+0 and a closing line that shows at least one check passed and none failed.
+In ``gate-sim`` the expected values come from the reference model through
+the scoreboard, exactly as in the RTL runs.
+
+Reset from an unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gate/tb_reset_x.sv`` starts the design from X and checks nine control
+outputs: ``rx_out_valid``, ``rx_out_soc``, ``rx_out_poison``,
+``rx_sts_valid``, ``pready``, ``pslverr``, ``tx_out_valid``, ``tx_out_soc``
+and ``tx_out_cut``. They are sampled at every falling clock edge and must
+never be X or Z. During reset and up to the end of the first cycle after it
+they must be low, and so must every other output (``rx_out_data``, the
+status fields, ``tx_out_data`` and ``prdata``), as the interface
+specification's "Reset" section requires.
+
+=============================== ============================================
+Phase                           Stimulus
+=============================== ============================================
+Before reset, 6 cycles          reset X, then high, all inputs X, no check
+Reset, 9 cycles                 all inputs X for 8 cycles, then idle. Reset
+                                is asserted between clock edges and checked
+                                at once.
+Idle, 300 cycles                no valid beat or APB access
+Traffic                         20 receive and 20 transmit words with APB
+                                accesses, then 132 cycles to drain
+Reset under traffic             reset as above, 129 cycles into the next 20
+                                words, then 100 idle cycles, 10 words and
+                                the drain
+=============================== ============================================
+
+Idle inputs are known, except for those that the specification or APB leave
+free. ``rx_in_soc`` and ``tx_in_soc`` are X while their valid is low,
+``pprot`` is always X, and the APB request fields are X while ``psel`` is
+low. The receive words use RS(544,514) and come in five kinds, in turn: a
+clean zero codeword, one with 1 to 15 symbol errors, one with erasures and
+errors within the radius, random data (uncorrectable) and a cut word, some
+of them with gaps. Every fourth transmit word is cut. The APB accesses read
+ID, FEATURES, STATUS and two counters, read an unmapped address (which
+returns ``pslverr``) and write the default code to both code registers and
+an illegal code to ``RX_CODE``. Every one of the nine outputs must go high
+at least once in each traffic phase, so the test also fails when the traffic
+never reaches an output.
+
+The same test runs on the RTL in the regression (``reset_x``), where it takes
+about 6 s. Coverage leaves it out, because Verilator has two states and
+shows no X.
+
+To see the checks fail, we made one change each in copies of the netlist
+and ran the targets on them with ``GATE_NETLIST``. Every run failed.
+
+================================ ================ ============================
+Change in the netlist copy       Target           Outcome
+================================ ================ ============================
+reset of the corrector's         ``gate-reset-x`` clean through reset and the
+``rd_ptr[0]`` removed                             idle phase, while every row
+                                                  of the delay buffer was
+                                                  empty. X on
+                                                  ``rx_out_valid``,
+                                                  ``rx_out_soc`` and
+                                                  ``rx_out_poison`` from
+                                                  cycle 306 after reset, a
+                                                  few cycles after the first
+                                                  receive word began. 956 of
+                                                  1,475 samples failed.
+reset of the register block's    ``gate-reset-x`` ``pready`` X from the
+``apb_ready_q`` removed                           assertion of reset to the
+                                                  first clock edge, 2
+                                                  samples failed
+reset of the corrector's         ``gate-reset-x`` output data not low from
+``out_data_q[0]`` removed                         the assertion of the first
+                                                  reset to the first cycle
+                                                  after it, 12 samples failed
+inverter on ``rx_out_data[5]``   ``gate-sim``,    all 200 words failed
+changed to a buffer              200 words
+================================ ================ ============================
+
+Results
+~~~~~~~
+
+The runs below used the netlist of ``make synth`` (365,085 cells, 35,663
+registers, 59,611 um2), which took 196 s on 4 threads with its timing runs.
+Run times are wall-clock on 2 simulation threads and include compilation.
+They were taken on a shared machine under heavy load and varied by about a
+fifth between runs.
+
+=========================== ======================== ==================== ========
+Check                       Target                   Result               Time
+=========================== ======================== ==================== ========
+uc1_random, 2,000 words     ``make gate-sim``        2,000 words passed,  98 s
+                                                     latency 95 cycles
+                                                     on every word
+Reset from X, netlist       ``make gate-reset-x``    1,475 samples (20 in 30 s
+                                                     reset, 400 idle,
+                                                     1,055 with traffic),
+                                                     none X or high when
+                                                     it must be low
+Reset from X, RTL           ``make test-reset_x``    the same 1,475       6 s
+                                                     samples, all clean
+=========================== ======================== ==================== ========
+
+Seeds 2 and 3 of the reset test passed as well, on the netlist and on the
+RTL, with 1,418 and 1,440 samples.
