@@ -375,3 +375,13 @@ clean:
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(BUILD)/synth $(BUILD)/mutants
 
 FORCE:
+
+# Solver timing over every legal word sequence. The worst cases it finds
+# must match the committed replay files, which it writes with --cases DIR.
+.PHONY: timing-solver
+timing-solver:
+	@mkdir -p $(BUILD)/analysis/cases
+	@$(CXX) -O2 -std=c++17 -o $(BUILD)/analysis/solver_timing dv/analysis/solver_timing.cpp
+	@$(BUILD)/analysis/solver_timing --defs rtl/include/acf_defs.vh --cases $(BUILD)/analysis/cases
+	@for file in solver_worst.words solver_worst.expect; do \
+	  diff -q dv/tests/cases/$$file $(BUILD)/analysis/cases/$$file || exit 1; done
