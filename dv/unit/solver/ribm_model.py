@@ -428,17 +428,61 @@ def generate(seed, fcr, erasures, path):
     print(f"{len(words)} words written to {path}")
 
 
+def read_case(path, seed, fcr, out):
+    """Vectors for the words of a replay case file, one word a line:
+    gap n t limit mode k [err=P,...] [era=Q,...], with positions p = 32*beat + lane."""
+    rng = random.Random(seed)
+    words = []
+    with open(path) as src:
+        for number, line in enumerate(src, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            try:
+                gap, n, t, limit = (int(v) for v in fields[:4])
+                mode, k = fields[4], int(fields[5])
+                lists = {"err": [], "era": []}
+                for option in fields[6:]:
+                    name, _, values = option.partition("=")
+                    lists[name] = [int(v) for v in values.split(",")]
+                beats = (n + LANES - 1) // LANES
+                if mode not in ("correct", "detect") or not 1 <= k <= beats or not 1 <= t <= T_MAX:
+                    raise ValueError
+                if set(lists) != {"err", "era"} or not all(0 <= p < n for p in lists["err"] + lists["era"]):
+                    raise ValueError
+            except (ValueError, IndexError):
+                sys.exit(f"{path}:{number}: cannot parse: {line.strip()}")
+            errors = {n - 1 - p: rng.randrange(1, ORDER + 1) for p in lists["err"]}
+            erased = sorted((n - 1 - p for p in set(lists["era"])), reverse=True)
+            for d in erased:
+                if d not in errors:
+                    value = rng.randrange(0, ORDER + 1)
+                    if value:
+                        errors[d] = value
+            w = Word(n, t, limit, errors, erased, fcr, gap, iterate=(mode == "correct" and k == beats))
+            # A cut word takes the input for its k beats only
+            w.beats = k
+            words.append(w)
+    for w in words:
+        check_word(w, fcr, strict=False)
+    write_stream(out, words, [0] * len(words))
+    print(f"{len(words)} words of {path} written to {out}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--selftest", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--fcr", type=int, default=0)
     parser.add_argument("--no-erasures", action="store_true")
+    parser.add_argument("--words", help="replay case file to turn into vectors")
     parser.add_argument("--out")
     args = parser.parse_args()
     if args.selftest:
         selftest(args.seed)
-    if args.out:
+    if args.out and args.words:
+        read_case(args.words, args.seed, args.fcr, args.out)
+    elif args.out:
         generate(args.seed, args.fcr, not args.no_erasures, args.out)
     return 0
 

@@ -232,6 +232,7 @@ module tb_solver;
   // Stimulus, Chien reads and checks, on the falling edge
   int cycle = 0;
   int next_word = 0;
+  bit replay = $test$plusargs("solver_expect");
   int pending_check = -1;
   int pending_reread = -1;
   int reread_slot = -1;
@@ -338,7 +339,7 @@ module tb_solver;
         end
       end
       loaded <= dut.slv_eng_load;
-      if (dut.slv_eng_done == 2'b11 && next_word > 0 && w_seq[next_word-1] == 3) double_finish++;
+      if (dut.slv_eng_done == 2'b11 && next_word > 0 && (w_seq[next_word-1] == 3 || replay)) double_finish++;
       if (dut.slv_wr_en_s1) begin
         for (int i = 0; i < words; i++) begin
           if (w_iter[i] != 0 && w_slot[i] == int'(dut.slv_wr_slot_s1) && w_load[i] >= 0 && w_write[i] < 0) begin
@@ -389,11 +390,13 @@ module tb_solver;
       $error("only %0d of %0d slots read twice", rereads, checked);
       errors++;
     end
-    if (double_finish == 0) begin
+    // A replayed case file is timed word by word by the solver checker
+    if (double_finish == 0 && !replay) begin
       $error("no two engines finished in the same cycle");
       errors++;
     end
-    $display("tb_solver: %0d repeated reads, %0d double finishes in sequence 3", rereads, double_finish);
+    $display("tb_solver: %0d repeated reads, %0d double finishes in %s", rereads, double_finish,
+             replay ? "the replay" : "sequence 3");
     $display("tb_solver: %0d passed, %0d failed", checked - errors, errors);
     if (errors != 0) $fatal(1, "tb_solver: FAIL, %0d errors in %0d words", errors, checked);
     $finish;
