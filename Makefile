@@ -383,5 +383,5 @@ timing-solver:
 	@mkdir -p $(BUILD)/analysis/cases
 	@$(CXX) -O2 -std=c++17 -o $(BUILD)/analysis/solver_timing dv/analysis/solver_timing.cpp
 	@$(BUILD)/analysis/solver_timing --defs rtl/include/acf_defs.vh --cases $(BUILD)/analysis/cases
-	@for file in solver_worst.words solver_worst.expect; do \
+	@for file in solver_worst.words solver_worst.expect solver_worst_mixed.words solver_worst_mixed.expect; do \
 	  diff -q dv/tests/cases/$$file $(BUILD)/analysis/cases/$$file || exit 1; done

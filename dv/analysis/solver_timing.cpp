@@ -16,6 +16,8 @@
 #include <fstream>
 #include <iostream>
 #include <map>
+#include <random>
+#include <set>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -679,6 +681,98 @@ void write_cases(const std::string& dir, const std::vector<std::pair<std::string
   write_expect(expect, whole);
 }
 
+// Random traffic at line rate with detect-only, cut, uncorrectable and
+// erased words, and only the code changes that the register port can
+// deliver. It checks the cycle model against the RTL beyond the worst
+// sequences. Draws use the generator's raw output, which is the same on
+// every platform.
+void write_mixed(const std::string& dir, int count, uint32_t seed) {
+  std::mt19937 rng(seed);
+  auto draw = [&](int low, int high) { return low + static_cast<int>(rng() % static_cast<uint32_t>(high - low + 1)); };
+  auto positions = [&](int how_many, int n, std::set<int>* taken) {
+    std::vector<int> out;
+    while (static_cast<int>(out.size()) < how_many) {
+      int p = draw(0, n - 1);
+      if (taken->insert(p).second) out.push_back(p);
+    }
+    std::sort(out.begin(), out.end());
+    return out;
+  };
+
+  std::string path = dir + "/solver_worst_mixed.words";
+  std::ofstream words(path);
+  if (!words) {
+    std::fprintf(stderr, "solver_timing: cannot write %s\n", path.c_str());
+    std::exit(2);
+  }
+  words << "# Random solver traffic with every kind of word, generated with\n"
+           "# solver_worst_mixed.expect by dv/analysis/solver_timing.cpp (make timing-solver).\n"
+           "# gap n t limit mode k [err=P,...] [era=Q,...]\n";
+  int n = kNMax;
+  int t = kTMax;
+  bool detect = false;
+  long soc = 0;
+  long last_write = -1000;
+  int last_k = 0;
+  for (int i = 0; i < count; i++) {
+    int gap = i == 0 ? 100 : (draw(0, 3) == 0 ? draw(1, 6) : 0);
+    long next_soc = soc + last_k + gap;
+    if (i == 0 || draw(0, 99) < 65) {
+      int new_t = draw(0, 9) < 6 ? draw(1, kTMax) : std::vector<int>{1, 2, 14, 15}[draw(0, 3)];
+      int beats = draw(new_t + 1, kBMax);
+      int low = std::max(kLanes * (beats - 1), kLanes * new_t) + 1;
+      int new_n = draw(low, std::min(kLanes * beats, kNMax));
+      bool new_detect = draw(0, 99) < 8;
+      long write = std::max(soc, last_write + kWriteSpacing);
+      if (i == 0 || write <= next_soc - 1) {
+        if (i > 0) last_write = write;
+        n = new_n;
+        t = new_t;
+        detect = new_detect;
+      }
+    }
+    int beats = (n + kLanes - 1) / kLanes;
+    int k = beats;
+    if (i + 1 < count && draw(0, 99) < 8) k = draw(1, beats - 1);
+
+    // Errors and erasures: mostly decodable, some past the limit, some
+    // with too many erasures to iterate
+    int roll = draw(0, 99);
+    int errors;
+    int erased;
+    if (roll < 5) {
+      errors = t + draw(1, 3);
+      erased = 0;
+    } else if (roll < 9) {
+      errors = 0;
+      erased = std::min(draw(2 * t + 1, 2 * kTMax + 1), n);
+    } else {
+      errors = draw(0, t);
+      erased = draw(0, 2 * t - 2 * errors);
+    }
+    std::set<int> taken;
+    std::vector<int> err = positions(errors, n, &taken);
+    std::vector<int> era = positions(erased, n, &taken);
+    words << gap << " " << n << " " << t << " " << t << " " << (detect ? "detect" : "correct") << " " << k;
+    for (int list = 0; list < 2; list++) {
+      const std::vector<int>& values = list ? era : err;
+      if (values.empty()) continue;
+      words << (list ? " era=" : " err=");
+      for (size_t j = 0; j < values.size(); j++) words << (j ? "," : "") << values[j];
+    }
+    words << "\n";
+    soc = next_soc;
+    last_k = k;
+  }
+  words.close();
+
+  std::ofstream expect(dir + "/solver_worst_mixed.expect");
+  expect << "# Solver timing of each iterated word of solver_worst_mixed.words, generated\n"
+            "# with it by dv/analysis/solver_timing.cpp: wait from record to engine load,\n"
+            "# and locator write cycle after V\n";
+  write_expect(expect, replay(records_of(read_words(path))));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -760,7 +854,10 @@ int main(int argc, char** argv) {
   std::printf("solver_timing: the worst sequences %s by the register port\n",
               port_all ? "can all be produced" : "cannot all be produced");
 
-  if (!cases.empty()) write_cases(cases, sections, 200);
+  if (!cases.empty()) {
+    write_cases(cases, sections, 200);
+    write_mixed(cases, 600, 1);
+  }
 
   bool fail = false;
   if (search.misses) {
