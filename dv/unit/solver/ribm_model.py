@@ -460,8 +460,11 @@ def read_case(path, seed, fcr, out):
                     if value:
                         errors[d] = value
             w = Word(n, t, limit, errors, erased, fcr, gap, iterate=(mode == "correct" and k == beats))
-            # A cut word takes the input for its k beats only
+            # A cut word takes the input for its k beats only. Ingress keeps
+            # the first NSYN erasures and saturates F at NSYN + 1.
             w.beats = k
+            w.eras = w.eras[:NSYN]
+            w.f = min(w.f, NSYN + 1)
             words.append(w)
     for w in words:
         check_word(w, fcr, strict=False)
