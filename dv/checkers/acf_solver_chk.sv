@@ -151,10 +151,20 @@ module acf_solver_chk #(
       while ($fgets(line, fd) != 0) begin
         int wait_cycles;
         int write_cycle;
-        string extra;
+        int fields;
+        bit bad;
         line_no++;
         if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
-        if ($sscanf(line, "%d %d %s", wait_cycles, write_cycle, extra) != 2) begin
+
+        // Exactly two whole numbers
+        fields = 0;
+        bad = 1'b0;
+        for (int i = 0; i < line.len(); i++) begin
+          if (line[i] inside {" ", "\t", "\n", "\r"}) continue;
+          if (!(line[i] inside {["0" : "9"], "-"})) bad = 1'b1;
+          if (i == 0 || line[i-1] inside {" ", "\t"}) fields++;
+        end
+        if (bad || fields != 2 || $sscanf(line, "%d %d", wait_cycles, write_cycle) != 2) begin
           $fatal(1, "acf_solver_chk: %s:%0d: cannot parse %s", expect_path, line_no, line);
         end
         expect_wait.push_back(wait_cycles);
