@@ -65,8 +65,9 @@ correct-mode status                   V + LATENCY + k + 1
 With the default parameters ``K_CHIEN`` = 66 and ``LATENCY`` = 95. Both are
 computed in ``acf_defs.vh``: K_CHIEN covers the 17 beats of the longest word,
 4 cycles to the syndrome record, 31 cycles of engine load and iterations, 13
-cycles of queueing under mixed codes and 2 cycles of locator buffer write and
-read. LATENCY adds 4 cycles of Chien evaluation and compaction, 17 cycles of
+cycles of slack for the solver queue and 2 cycles of locator buffer write and
+read. Shorter words and smaller t leave more slack, and "Solver timing" below
+shows that every legal sequence fits. LATENCY adds 4 cycles of Chien evaluation and compaction, 17 cycles of
 Forney queue backlog (60 roots through four lanes), 5
 cycles of Forney lane and row write and 3 cycles of buffer read and output.
 
@@ -152,15 +153,13 @@ pending. Ingress reads ``reg_rx_pend_*`` combinationally in the port cycle, so
 they must come straight from flops.
 
 Solver: issues queued words in order to a free engine (the lower engine when
-both are free), runs exactly 2t iterations and writes the result into the
-word's slot through one write port, the older word first when both engines
-finish together. A record at cycle R that finds a free engine loads it in R
-through a bypass, iterates in R+1 to R+2t, forms the verdict in R+2t+1 and
-writes the slot in R+2t+2. A 17-beat word with no wait is written at V + 52,
-and the worst mixed-code sequence found writes at V + 59. The locator buffer
-read port (``chn_lb_rd_en``, ``chn_lb_rd_slot``) returns the entry and a
-written flag one cycle later and clears the flag. A read and a write of one
-slot in the same cycle return the old entry with the flag clear.
+both are free), runs exactly 2t iterations whatever F and writes the result
+into the word's slot through one write port, the older word first when both
+engines finish together. The cycle accounting and its worst cases are in
+"Solver timing" below. The locator buffer read port (``chn_lb_rd_en``,
+``chn_lb_rd_slot``) returns the entry and a written flag one cycle later and
+clears the flag. A read and a write of one slot in the same cycle return the
+old entry with the flag clear.
 
 Chien: at ``V + K_CHIEN`` reads the slot of the oldest scheduled word,
 evaluates beat b of the word no later than ``V + K_CHIEN + b + CHIEN_PUSH``,
@@ -208,3 +207,77 @@ complete word ends at least two cycles later, so the tail is never
 overwritten early. Buffer reads start two cycles before each output beat, and
 beat b of a word leaves at V + ENC_LATENCY + b. ``enc_code_take`` is asserted
 in the SOC's own port cycle, as on the receive side.
+
+Solver timing
+-------------
+
+The solver is the one step of the receive path whose delay depends on the
+words before. A complete word of B beats whose last beat arrives at E has
+``V = E - B + 1``, and its syndrome record reaches the solver at
+``R = E + 4 = V + B + 3``. Words in detect-only mode, cut words and words with
+F > 2t never reach the solver, so they only take input time, like a gap. Two
+records are therefore at least the later word's B cycles apart, and a legal
+code has B >= t + 1.
+
+=========================== ================================================
+Cycle                       Event
+=========================== ================================================
+R                           record arrives, queued unless it can load now
+L >= R                      load into the first free engine, queue head
+                            first, at most one load per cycle
+L + 1 .. L + 2t             iterations
+L + 2t + 1                  done flag, engine released unless the other
+                            engine is also done and holds the older word
+release + 1                 locator write W
+V + K_CHIEN                 Chien read, so W must be at most V + 65
+=========================== ================================================
+
+An engine released in a cycle can be loaded in that same cycle, and a record
+that finds the queue empty and an engine free loads in R through the bypass.
+So ``W = V + B + 2t + 5 + wait + tie``, where the wait is L - R and the tie is
+one cycle when the word lost the write port to an older word that finished in
+the same cycle. A 17-beat word with t = 15 and no wait is written at V + 52.
+
+Mixed codes are what make words wait: a t = 15 word holds an engine for 31
+cycles while short words arrive every 2 cycles. We found the worst case with
+an exhaustive search (``make timing-solver``). A word's timing depends only on
+the words before it, because issue is in order and a younger word never takes
+the write port from an older one. The search therefore walks every solver
+state that a legal sequence can reach (both engines' cycles to done, the age
+bit and the t of each queued word) with an edge for an idle cycle and one for
+a record of every t that the spacing allows. It visits 7.4 million states in
+about 40 seconds and fails if any word misses its deadline or the queue
+overflows.
+
+============================================= ============ ===========
+Figure                                        Worst case   Limit
+============================================= ============ ===========
+Wait from record to load                      26 cycles    none
+Locator write                                 V + 63       V + 65
+Input queue                                   13 words     16
+Locator slots, from allocation to Chien read  33           64
+============================================= ============ ===========
+
+For a given t the worst wait is 27 - t cycles and the latest write is
+V + 2t + 33, which is that wait on the shortest legal word (B = t + 1). So a
+t = 1 word waits longest and a 16-beat t = 15 word has the least margin. In
+the sequence that gives V + 63, pairs of 16-beat t = 15 words arrive 16 cycles
+apart with a short word after each pair. The short word waits for an engine
+and then finishes in the same cycle as a t = 15 word, and each round leaves
+the next t = 15 word waiting a little longer, up to 12 cycles. The peak queue
+comes from 2-beat words arriving back to back while both engines hold t = 15
+words.
+
+Every worst sequence can be produced through the register port. A code
+change needs a write that completes between the two words' SOCs, at most one
+write every 3 cycles, and the search checks this for each sequence it reports.
+The slot figure does not depend on the solver, because a slot is held from the
+word's end at ingress to its Chien read, and 2-beat words back to back hold
+the most.
+
+``dv/tests/cases/solver_worst.words`` holds the three worst sequences, and
+``solver_worst_mixed.words`` holds 600 random words of every kind. The search
+writes both, each with an ``.expect`` file that gives every iterated word's
+wait and write cycle. With ``+solver_expect=FILE`` the solver checker compares
+the RTL with it word by word and fails on any difference. It takes V from the
+record cycle and checks that the Chien read comes at exactly V + K_CHIEN.
