@@ -294,7 +294,6 @@ struct Worst {
   uint32_t vertex = 0;
   int t = 0;
   int beats = 0;
-  bool found = false;
 };
 
 // How a state was reached with a given number of cycles since the last
@@ -313,7 +312,7 @@ struct Search {
   std::vector<Reached> reached;
   std::vector<uint32_t> latest;  // newest entry of each state
   std::vector<uint8_t> since;    // most cycles since the last record, up to B_MAX
-  std::vector<uint8_t> done;   // since at the last expansion, 0 when never
+  std::vector<uint8_t> done;     // since at the last expansion, 0 when never
   Worst wait;
   Worst write;  // latest write, in cycles after V
   Worst queue;
@@ -332,7 +331,6 @@ void note(Worst& w, int value, uint32_t vertex, int t, int beats) {
     w.vertex = vertex;
     w.t = t;
     w.beats = beats;
-    w.found = true;
   }
 }
 
@@ -865,8 +863,8 @@ int main(int argc, char** argv) {
     fail = true;
   }
   if (search.overflows) {
-    std::printf("solver_timing: FAIL: %llu records overflow the input queue\n",
-                static_cast<unsigned long long>(search.overflows));
+    std::printf("solver_timing: FAIL: %llu records overflow the input queue, first after %s\n",
+                static_cast<unsigned long long>(search.overflows), describe(path_to(search, search.overflow)).c_str());
     fail = true;
   }
   return fail ? 1 : 0;
