@@ -3,7 +3,8 @@
 // an ok verdict. A correct-mode word leaves as one burst timed from its virtual
 // start, and detect-only rows leave as soon as they are D_BYPASS old. One status
 // per word comes from an in-order walker over the word schedule, so a detect-only
-// status never overtakes the status of an earlier correct-mode word.
+// status never overtakes the status of an earlier correct-mode word. A detect-only
+// status leaves with the word's last beat at the earliest.
 module acf_corrector #(
     parameter integer SYM_W = 10,
     parameter integer LANES = 32,
@@ -25,9 +26,9 @@ module acf_corrector #(
     ing_row_first_s1,
     ing_row_detect_s1,
     ing_row_ts_s1,
-    syn_rec_valid,
-    syn_rec_desc,
-    syn_rec_zero,
+    syn_end_valid,
+    syn_end_desc,
+    syn_end_zero,
     chn_vrd_valid,
     chn_vrd_seq,
     chn_vrd_ok,
@@ -61,9 +62,9 @@ module acf_corrector #(
   input wire [TS_W-1:0] ing_row_ts_s1;
 
   // Word records
-  input wire syn_rec_valid;
-  input wire [WD_W-1:0] syn_rec_desc;
-  input wire syn_rec_zero;
+  input wire syn_end_valid;
+  input wire [WD_W-1:0] syn_end_desc;
+  input wire syn_end_zero;
 
   // Verdicts and error rows
   input wire chn_vrd_valid;
@@ -101,14 +102,14 @@ module acf_corrector #(
   integer group;
 
   // Descriptor fields
-  wire [SEQ_W-1:0] rec_seq = syn_rec_desc[WD_SEQ+:SEQ_W];
-  wire [TS_W-1:0] rec_vts = syn_rec_desc[WD_VTS+:TS_W];
-  wire [BEAT_W-1:0] rec_k = syn_rec_desc[WD_K+:BEAT_W];
-  wire [ROW_W-1:0] rec_row = syn_rec_desc[WD_ROW+:ROW_W];
-  wire rec_detect = (DETECT_EN != 0) && syn_rec_desc[WD_DET];
-  wire rec_cut = syn_rec_desc[WD_CUT];
-  wire [F_W-1:0] rec_f = (ERASURE_EN != 0) ? syn_rec_desc[WD_F+:F_W] : {F_W{1'b0}};
-  wire rec_iter = syn_rec_desc[WD_ITER];
+  wire [SEQ_W-1:0] rec_seq = syn_end_desc[WD_SEQ+:SEQ_W];
+  wire [TS_W-1:0] rec_vts = syn_end_desc[WD_VTS+:TS_W];
+  wire [BEAT_W-1:0] rec_k = syn_end_desc[WD_K+:BEAT_W];
+  wire [ROW_W-1:0] rec_row = syn_end_desc[WD_ROW+:ROW_W];
+  wire rec_detect = (DETECT_EN != 0) && syn_end_desc[WD_DET];
+  wire rec_cut = syn_end_desc[WD_CUT];
+  wire [F_W-1:0] rec_f = (ERASURE_EN != 0) ? syn_end_desc[WD_F+:F_W] : {F_W{1'b0}};
+  wire rec_iter = syn_end_desc[WD_ITER];
 
   // Row tags
   reg [ROWS-1:0] row_full;
@@ -186,7 +187,6 @@ module acf_corrector #(
 
   // Status walker
   reg [SEQ_W-1:0] sts_seq;
-  reg [ROW_W-1:0] out_ptr;
 
   // Output registers
   reg out_valid_q;
@@ -260,11 +260,11 @@ module acf_corrector #(
   wire [ROW_W-1:0] rec_end;
 
   always @(posedge clk) begin
-    if (syn_rec_valid) begin
+    if (syn_end_valid) begin
       sched_detect[rec_seq] <= rec_detect;
       sched_cut[rec_seq] <= rec_cut;
       sched_iter[rec_seq] <= rec_iter;
-      sched_zero[rec_seq] <= syn_rec_zero;
+      sched_zero[rec_seq] <= syn_end_zero;
       sched_due[rec_seq] <= rec_vts + DUE_OFFSET[TS_W-1:0];
       sched_end[rec_seq] <= rec_end;
       sched_k[rec_seq] <= rec_k;
@@ -279,8 +279,8 @@ module acf_corrector #(
       vrd_valid   <= {WORDS{1'b0}};
     end else begin
       if (sts_advance) sched_valid[sts_seq] <= 1'b0;
-      if (syn_rec_valid && !(sts_advance && rec_hit)) sched_valid[rec_seq] <= 1'b1;
-      if (syn_rec_valid) begin
+      if (syn_end_valid && !(sts_advance && rec_hit)) sched_valid[rec_seq] <= 1'b1;
+      if (syn_end_valid) begin
         vrd_valid[rec_seq] <= 1'b0;
       end
       if (chn_vrd_valid) vrd_valid[chn_vrd_seq] <= 1'b1;
@@ -352,15 +352,11 @@ module acf_corrector #(
       out_soc_q    <= 1'b0;
       out_poison_q <= 1'b0;
       out_data_q   <= {DATA_W{1'b0}};
-      out_ptr      <= {ROW_W{1'b0}};
     end else begin
       out_valid_q  <= s1_valid;
       out_soc_q    <= s1_valid && s1_first;
       out_poison_q <= s1_valid && !s1_detect && !s1_good;
-      if (s1_valid) begin
-        out_data_q <= dly_rd_data ^ applied_err;
-        out_ptr <= out_ptr + 1'b1;
-      end
+      if (s1_valid) out_data_q <= dly_rd_data ^ applied_err;
     end
   end
 
@@ -443,18 +439,20 @@ module acf_corrector #(
   end
 
   // Status walker
-  // A record for the word at the walker is used in its arrival cycle. This saves
-  // the cycle that a cut detect-only word would otherwise lose against its
-  // 4-cycle status bound, because its record only comes with the cutting SOC.
-  assign rec_hit = syn_rec_valid && (rec_seq == sts_seq);
+  // A record for the word at the walker is used in its arrival cycle, which is
+  // three cycles after the word's last beat or its cutting SOC. We count a word's
+  // rows as gone once the read of its last row has issued, because that row
+  // reaches the output in the same cycle as a status decided now. Together this
+  // puts a drained detect-only status D_BYPASS cycles after the word's end.
+  assign rec_hit = syn_end_valid && (rec_seq == sts_seq);
   assign rec_end = rec_row + {{(ROW_W - BEAT_W) {1'b0}}, rec_k};
   wire walk_valid = sched_valid[sts_seq] || rec_hit;
   wire walk_detect = rec_hit ? rec_detect : (DETECT_EN != 0) && sched_detect[sts_seq];
-  wire walk_zero = rec_hit ? syn_rec_zero : sched_zero[sts_seq];
+  wire walk_zero = rec_hit ? syn_end_zero : sched_zero[sts_seq];
   wire walk_cut = rec_hit ? rec_cut : sched_cut[sts_seq];
   wire [F_W-1:0] walk_f = rec_hit ? rec_f : sched_f[sts_seq];
   wire [ROW_W-1:0] walk_end = rec_hit ? rec_end : sched_end[sts_seq];
-  wire [ROW_W-1:0] walk_past = out_ptr - walk_end;
+  wire [ROW_W-1:0] walk_past = rd_ptr - walk_end;
   wire walk_done = !walk_past[ROW_W-1];
   wire cor_emit = s3_valid && s3_last;
   wire det_emit = !cor_emit && walk_valid && walk_detect && walk_done;

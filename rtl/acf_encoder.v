@@ -141,8 +141,10 @@ module acf_encoder #(
           .syn_rec_syn(syn_rec_syn),
           // The parity path reads neither the erasure list nor the zero flag
           /* verilator lint_off PINCONNECTEMPTY */
-          .syn_rec_eras(),
-          .syn_rec_zero()
+          .syn_end_valid(),
+          .syn_end_desc(),
+          .syn_end_zero(),
+          .syn_rec_eras()
           /* verilator lint_on PINCONNECTEMPTY */
       );
 

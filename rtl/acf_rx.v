@@ -89,12 +89,14 @@ module acf_rx #(
   wire [WD_W-1:0] ing_wend_desc_s2;
   wire [NSYN*SYM_W-1:0] ing_wend_eras_s2;
 
-  // Syndrome record
+  // Word end and syndrome record
+  wire syn_end_valid;
+  wire [WD_W-1:0] syn_end_desc;
+  wire syn_end_zero;
   wire syn_rec_valid;
   wire [WD_W-1:0] syn_rec_desc;
   wire [NSYN*SYM_W-1:0] syn_rec_eras;
   wire [NSYN*SYM_W-1:0] syn_rec_syn;
-  wire syn_rec_zero;
 
   // Locator buffer read
   wire chn_lb_rd_en;
@@ -175,11 +177,13 @@ module acf_rx #(
       .in_wend_valid(ing_wend_valid_s2),
       .in_wend_desc(ing_wend_desc_s2),
       .in_wend_eras(ing_wend_eras_s2),
+      .syn_end_valid(syn_end_valid),
+      .syn_end_desc(syn_end_desc),
+      .syn_end_zero(syn_end_zero),
       .syn_rec_valid(syn_rec_valid),
       .syn_rec_desc(syn_rec_desc),
       .syn_rec_eras(syn_rec_eras),
-      .syn_rec_syn(syn_rec_syn),
-      .syn_rec_zero(syn_rec_zero)
+      .syn_rec_syn(syn_rec_syn)
   );
 
   acf_solver #(
@@ -282,9 +286,9 @@ module acf_rx #(
       .ing_row_first_s1(ing_row_first_s1),
       .ing_row_detect_s1(ing_row_detect_s1),
       .ing_row_ts_s1(ing_row_ts_s1),
-      .syn_rec_valid(syn_rec_valid),
-      .syn_rec_desc(syn_rec_desc),
-      .syn_rec_zero(syn_rec_zero),
+      .syn_end_valid(syn_end_valid),
+      .syn_end_desc(syn_end_desc),
+      .syn_end_zero(syn_end_zero),
       .chn_vrd_valid(chn_vrd_valid),
       .chn_vrd_seq(chn_vrd_seq),
       .chn_vrd_ok(chn_vrd_ok),

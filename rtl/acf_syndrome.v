@@ -1,8 +1,9 @@
 // Syndrome unit. Every beat is folded into NSYN accumulators by Horner's rule,
 // one constant XOR matrix per syndrome over all lanes and the feedback term.
 // A first beat restarts the accumulators, so words run back to back. In the
-// cycle after a word end we scale the held sums by alpha^(-(FCR+j)*pad) to
-// take the pad lanes out of the degrees, and the record leaves a cycle later.
+// cycle after a word end we test the held sums for zero, which goes straight
+// out with the descriptor, and scale them by alpha^(-(FCR+j)*pad) to take the
+// pad lanes out of the degrees. The full record leaves a cycle later.
 module acf_syndrome #(
     parameter integer SYM_W = 10,
     parameter integer LANES = 32,
@@ -23,11 +24,13 @@ module acf_syndrome #(
     in_wend_valid,
     in_wend_desc,
     in_wend_eras,
+    syn_end_valid,
+    syn_end_desc,
+    syn_end_zero,
     syn_rec_valid,
     syn_rec_desc,
     syn_rec_eras,
-    syn_rec_syn,
-    syn_rec_zero
+    syn_rec_syn
 );
 
   `include "acf_defs.vh"
@@ -45,12 +48,16 @@ module acf_syndrome #(
   input wire [NSYN*SYM_W-1:0] in_wend_eras;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Word end with zero flag, a cycle ahead of the record
+  output wire syn_end_valid;
+  output wire [WD_W-1:0] syn_end_desc;
+  output wire syn_end_zero;
+
   // Word record with syndromes
   output wire syn_rec_valid;
   output wire [WD_W-1:0] syn_rec_desc;
   output wire [NSYN*SYM_W-1:0] syn_rec_eras;
   output wire [NSYN*SYM_W-1:0] syn_rec_syn;
-  output wire syn_rec_zero;
 
   localparam integer SYN_W = NSYN * SYM_W;
   localparam integer PAD_VALUES = 1 << LANE_W;
@@ -63,7 +70,6 @@ module acf_syndrome #(
   reg syn_valid_s2;
   reg [WD_W-1:0] syn_desc_s2;
   reg [SYN_W-1:0] syn_syn_s2;
-  reg syn_zero_s2;
 
   wire [SYN_W-1:0] syn_acc_next;
   wire [SYN_W-1:0] syn_scaled_s1;
@@ -159,7 +165,6 @@ module acf_syndrome #(
     if (syn_valid_s1) begin
       syn_desc_s2 <= syn_desc_s1;
       syn_syn_s2  <= syn_scaled_s1;
-      syn_zero_s2 <= ~|syn_nonzero_s1;
     end
   end
 
@@ -180,9 +185,12 @@ module acf_syndrome #(
     end
   endgenerate
 
+  assign syn_end_valid = syn_valid_s1;
+  assign syn_end_desc  = syn_desc_s1;
+  assign syn_end_zero  = ~|syn_nonzero_s1;
+
   assign syn_rec_valid = syn_valid_s2;
   assign syn_rec_desc  = syn_desc_s2;
   assign syn_rec_syn   = syn_syn_s2;
-  assign syn_rec_zero  = syn_zero_s2;
 
 endmodule

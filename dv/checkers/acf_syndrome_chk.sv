@@ -17,10 +17,12 @@ module acf_syndrome_chk #(
     in_beat_first,
     in_wend_valid,
     in_wend_desc,
+    syn_end_valid,
+    syn_end_desc,
+    syn_end_zero,
     syn_rec_valid,
     syn_rec_desc,
-    syn_rec_syn,
-    syn_rec_zero
+    syn_rec_syn
 );
 
   `include "acf_defs.vh"
@@ -30,10 +32,12 @@ module acf_syndrome_chk #(
   input logic in_beat_first;
   input logic in_wend_valid;
   input logic [WD_W-1:0] in_wend_desc;
+  input logic syn_end_valid;
+  input logic [WD_W-1:0] syn_end_desc;
+  input logic syn_end_zero;
   input logic syn_rec_valid;
   input logic [WD_W-1:0] syn_rec_desc;
   input logic [NSYN*SYM_W-1:0] syn_rec_syn;
-  input logic syn_rec_zero;
 
   logic [ T_W-1:0] rec_t;
   logic [NSYN-1:0] rec_nonzero;
@@ -67,13 +71,23 @@ module acf_syndrome_chk #(
       in_wend_desc, 2
   ));
 
-  // Zero flag
+  // Word end a cycle ahead of the record
+  a_end_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_end_valid |-> ##1 syn_rec_valid);
+
+  a_end_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_end_valid |-> ##1 syn_rec_desc == $past(
+      syn_end_desc
+  ));
+
+  // The pad scaling keeps zero sums zero, so the record's syndromes decide the flag
   a_zero_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    syn_rec_valid |-> syn_rec_zero == (rec_nonzero == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) syn_end_valid |-> ##1 $past(
+      syn_end_zero
+  ) == (rec_nonzero == '0));
 
   c_zero_record :
-  cover property (@(posedge clk) disable iff (!rst_n) syn_rec_valid && syn_rec_zero);
+  cover property (@(posedge clk) disable iff (!rst_n) syn_end_valid && syn_end_zero);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -99,8 +113,10 @@ bind acf_syndrome acf_syndrome_chk #(
     .in_beat_first(in_beat_first),
     .in_wend_valid(in_wend_valid),
     .in_wend_desc(in_wend_desc),
+    .syn_end_valid(syn_end_valid),
+    .syn_end_desc(syn_end_desc),
+    .syn_end_zero(syn_end_zero),
     .syn_rec_valid(syn_rec_valid),
     .syn_rec_desc(syn_rec_desc),
-    .syn_rec_syn(syn_rec_syn),
-    .syn_rec_zero(syn_rec_zero)
+    .syn_rec_syn(syn_rec_syn)
 );

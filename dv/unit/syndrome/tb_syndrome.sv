@@ -33,11 +33,13 @@ module tb_syndrome #(
   logic in_wend_valid = 1'b0;
   logic [WD_W-1:0] in_wend_desc = '0;
   logic [SYN_W-1:0] in_wend_eras = '0;
+  wire syn_end_valid;
+  wire [WD_W-1:0] syn_end_desc;
+  wire syn_end_zero;
   wire syn_rec_valid;
   wire [WD_W-1:0] syn_rec_desc;
   wire [SYN_W-1:0] syn_rec_eras;
   wire [SYN_W-1:0] syn_rec_syn;
-  wire syn_rec_zero;
 
   acf_syndrome #(
       .SYM_W(SYM_W),
@@ -56,11 +58,13 @@ module tb_syndrome #(
       .in_wend_valid(in_wend_valid),
       .in_wend_desc(in_wend_desc),
       .in_wend_eras(in_wend_eras),
+      .syn_end_valid(syn_end_valid),
+      .syn_end_desc(syn_end_desc),
+      .syn_end_zero(syn_end_zero),
       .syn_rec_valid(syn_rec_valid),
       .syn_rec_desc(syn_rec_desc),
       .syn_rec_eras(syn_rec_eras),
-      .syn_rec_syn(syn_rec_syn),
-      .syn_rec_zero(syn_rec_zero)
+      .syn_rec_syn(syn_rec_syn)
   );
 
   always #1 clk = ~clk;
@@ -103,6 +107,9 @@ module tb_syndrome #(
   int cut_seen = 0;
   int errors = 0;
   bit monitor_on = 1'b0;
+  logic end_valid_prev = 1'b0;
+  logic [WD_W-1:0] end_desc_prev;
+  logic end_zero_prev;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -119,6 +126,10 @@ module tb_syndrome #(
         checked++;
         if (!syn_rec_valid) begin
           $error("cycle %0d: missing record", cycle);
+          errors++;
+        end else if (end_valid_prev !== 1'b1 || end_desc_prev !== rec.desc) begin
+          $error("cycle %0d: word end not given with its descriptor a cycle before the record",
+                 cycle);
           errors++;
         end else begin
           if (syn_rec_desc !== rec.desc) begin
@@ -144,8 +155,8 @@ module tb_syndrome #(
               end
               errors++;
             end
-            if (syn_rec_zero !== rec.zero) begin
-              $error("cycle %0d: zero flag %b, expected %b", cycle, syn_rec_zero, rec.zero);
+            if (end_zero_prev !== rec.zero) begin
+              $error("cycle %0d: zero flag %b, expected %b", cycle, end_zero_prev, rec.zero);
               errors++;
             end
           end
@@ -155,6 +166,9 @@ module tb_syndrome #(
         errors++;
       end
     end
+    end_valid_prev = syn_end_valid;
+    end_desc_prev  = syn_end_desc;
+    end_zero_prev  = syn_end_zero;
   end
 
   // Stimulus
