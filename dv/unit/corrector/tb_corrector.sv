@@ -18,7 +18,7 @@ module tb_corrector #(
   localparam integer MAX_BEATS = 1 << 15;
   localparam integer MAX_WORDS = 1 << 12;
   localparam integer NONE = -1;
-  localparam integer CUT_STATUS_LAG = 6;
+  localparam integer END_DELAY = SYN_DELAY - 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,9 +30,9 @@ module tb_corrector #(
   logic ing_row_first_s1;
   logic ing_row_detect_s1;
   logic [TS_W-1:0] ing_row_ts_s1;
-  logic syn_rec_valid;
-  logic [WD_W-1:0] syn_rec_desc;
-  logic syn_rec_zero;
+  logic syn_end_valid;
+  logic [WD_W-1:0] syn_end_desc;
+  logic syn_end_zero;
   logic chn_vrd_valid;
   logic [SEQ_W-1:0] chn_vrd_seq;
   logic chn_vrd_ok;
@@ -74,9 +74,9 @@ module tb_corrector #(
       .ing_row_first_s1(ing_row_first_s1),
       .ing_row_detect_s1(ing_row_detect_s1),
       .ing_row_ts_s1(ing_row_ts_s1),
-      .syn_rec_valid(syn_rec_valid),
-      .syn_rec_desc(syn_rec_desc),
-      .syn_rec_zero(syn_rec_zero),
+      .syn_end_valid(syn_end_valid),
+      .syn_end_desc(syn_end_desc),
+      .syn_end_zero(syn_end_zero),
       .chn_vrd_valid(chn_vrd_valid),
       .chn_vrd_seq(chn_vrd_seq),
       .chn_vrd_ok(chn_vrd_ok),
@@ -135,8 +135,8 @@ module tb_corrector #(
   bit w_iter[MAX_WORDS];
   bit w_zero[MAX_WORDS];
   bit w_ok[MAX_WORDS];
-  int w_sts_lo[MAX_WORDS];
-  int w_sts_hi[MAX_WORDS];
+  int w_sts[MAX_WORDS];
+  bit w_sts_free[MAX_WORDS];
   int w_symbols[MAX_WORDS];
   int w_bits[MAX_WORDS];
 
@@ -298,11 +298,12 @@ module tb_corrector #(
       end
     end
 
-    // Records, verdicts and error rows at their contract times
+    // Records, verdicts and error rows at their contract times. A cut word ends
+    // with the cutting SOC, in cycle E + 1.
     for (int w = 0; w < words; w++) begin
       int rec_cycle;
       int due;
-      rec_cycle = w_e[w] + (w_cut[w] ? 5 : 4);
+      rec_cycle = w_e[w] + END_DELAY + (w_cut[w] ? 1 : 0);
       if (c_rec[rec_cycle] != NONE) $fatal(1, "two records in cycle %0d", rec_cycle);
       c_rec[rec_cycle] = w;
       due = w_v[w] + LATENCY;
@@ -349,7 +350,9 @@ module tb_corrector #(
 
     for (int w = 0; w < words; w++) begin
       int last_out;
+      int prev_sts;
       last_out = b_out[w_first[w]+w_k[w]-1];
+      prev_sts = (w > 0) ? w_sts[w-1] : -1000;
       w_symbols[w] = 0;
       w_bits[w] = 0;
       if (w_ok[w]) begin
@@ -363,26 +366,29 @@ module tb_corrector #(
           end
         end
       end
+      // A detect-only status leaves with the last beat unless the previous status
+      // or, for a cut word, the cutting SOC holds it back
       if (w_detect[w]) begin
-        // A cut word is only known to have ended when the cutting SOC arrives
-        w_sts_lo[w] = last_out + 1;
-        w_sts_hi[w] = last_out + 4;
-        if (w_cut[w] && w_e[w] + CUT_STATUS_LAG > w_sts_hi[w]) w_sts_hi[w] = w_e[w] + CUT_STATUS_LAG;
+        w_sts[w] = last_out;
+        if (prev_sts + 1 > w_sts[w]) w_sts[w] = prev_sts + 1;
+        if (w_cut[w] && w_e[w] + 1 + D_BYPASS > w_sts[w]) w_sts[w] = w_e[w] + 1 + D_BYPASS;
+        w_sts_free[w] = prev_sts + 1 <= (w_cut[w] ? w_e[w] + 1 + D_BYPASS : last_out) &&
+            last_out <= (w_cut[w] ? w_e[w] + 1 + D_BYPASS : w_e[w] + D_BYPASS);
       end else begin
-        w_sts_lo[w] = last_out + 2;
-        w_sts_hi[w] = last_out + 2;
+        w_sts[w] = last_out + 2;
+        w_sts_free[w] = 1'b0;
       end
     end
     if ($value$plusargs("show=%d", shown_word)) begin
       for (int w = shown_word - 3; w <= shown_word + 3; w++) begin
         if (w >= 0 && w < words)
-          $display("word %0d: det %0b cut %0b iter %0b ok %0b k %0d v %0d e %0d first %0d out %0d..%0d sts %0d..%0d",
+          $display("word %0d: det %0b cut %0b iter %0b ok %0b k %0d v %0d e %0d first %0d out %0d..%0d sts %0d",
                    w, w_detect[w], w_cut[w], w_iter[w], w_ok[w], w_k[w], w_v[w], w_e[w],
                    b_arrival[w_first[w]], b_out[w_first[w]], b_out[w_first[w]+w_k[w]-1],
-                   w_sts_lo[w], w_sts_hi[w]);
+                   w_sts[w]);
       end
     end
-    last_cycle = w_sts_hi[words-1] + 8;
+    last_cycle = w_sts[words-1] + 8;
     if (last_cycle >= MAX_CYC) $fatal(1, "phase too long");
   endtask
 
@@ -399,9 +405,9 @@ module tb_corrector #(
     ing_row_detect_s1 = (beat != NONE) && w_detect[b_word[beat]];
     ing_row_ts_s1 = (beat != NONE) ? ts_of(b_arrival[beat]) : '0;
     w = c_rec[cycle];
-    syn_rec_valid = w != NONE;
-    syn_rec_desc = (w != NONE) ? pack_desc(w) : '0;
-    syn_rec_zero = (w != NONE) && w_zero[w];
+    syn_end_valid = w != NONE;
+    syn_end_desc = (w != NONE) ? pack_desc(w) : '0;
+    syn_end_zero = (w != NONE) && w_zero[w];
     w = c_vrd[cycle];
     chn_vrd_valid = w != NONE;
     chn_vrd_seq = (w != NONE) ? SEQ_W'(w) : '0;
@@ -419,9 +425,9 @@ module tb_corrector #(
     ing_row_first_s1 = 1'b0;
     ing_row_detect_s1 = 1'b0;
     ing_row_ts_s1 = '0;
-    syn_rec_valid = 1'b0;
-    syn_rec_desc = '0;
-    syn_rec_zero = 1'b0;
+    syn_end_valid = 1'b0;
+    syn_end_desc = '0;
+    syn_end_zero = 1'b0;
     chn_vrd_valid = 1'b0;
     chn_vrd_seq = '0;
     chn_vrd_ok = 1'b0;
@@ -437,7 +443,10 @@ module tb_corrector #(
   int status_checked;
   int out_index;
   int sts_index;
-  int detect_sts_delay_max;
+  int complete_sts_delay_max;
+  int cut_sts_delay_max;
+  int complete_sts_free;
+  int cut_sts_free;
   int detect_beats;
   int detect_delay_max;
 
@@ -496,9 +505,8 @@ module tb_corrector #(
       w = sts_index;
       if (w >= nwords) fail($sformatf("cycle %0d: status beyond the last word", cycle));
       else begin
-        if (cycle < w_sts_lo[w] || cycle > w_sts_hi[w])
-          fail($sformatf("cycle %0d: status of word %0d expected in %0d..%0d", cycle, w,
-                         w_sts_lo[w], w_sts_hi[w]));
+        if (cycle != w_sts[w])
+          fail($sformatf("cycle %0d: status of word %0d expected in cycle %0d", cycle, w, w_sts[w]));
         if (cor_sts_detect !== w_detect[w]) fail($sformatf("word %0d: status detect", w));
         if (cor_sts_cut !== w_cut[w]) fail($sformatf("word %0d: status cut", w));
         if (cor_sts_uncorr !== (w_detect[w] ? (!w_zero[w] || w_cut[w]) : !w_ok[w]))
@@ -509,13 +517,19 @@ module tb_corrector #(
           fail($sformatf("word %0d: bits %0d, expected %0d", w, cor_sts_bits, w_bits[w]));
         if (cor_sts_erasures !== F_W'(w_f[w]))
           fail($sformatf("word %0d: erasures %0d, expected %0d", w, cor_sts_erasures, w_f[w]));
-        if (w_detect[w] && !(w_cut[w] && w_e[w] > b_arrival[w_first[w]+w_k[w]-1]) &&
-            cycle - (w_sts_lo[w] - 1) > detect_sts_delay_max)
-          detect_sts_delay_max = cycle - (w_sts_lo[w] - 1);
+        // Delay from the word's end on the input, for words that nothing holds back
+        if (w_sts_free[w] && !w_cut[w]) begin
+          complete_sts_free++;
+          if (cycle - w_e[w] > complete_sts_delay_max) complete_sts_delay_max = cycle - w_e[w];
+        end
+        if (w_sts_free[w] && w_cut[w]) begin
+          cut_sts_free++;
+          if (cycle - (w_e[w] + 1) > cut_sts_delay_max) cut_sts_delay_max = cycle - (w_e[w] + 1);
+        end
         status_checked++;
       end
       sts_index++;
-    end else if (sts_index < nwords && w_sts_hi[sts_index] < cycle) begin
+    end else if (sts_index < nwords && w_sts[sts_index] < cycle) begin
       fail($sformatf("cycle %0d: status of word %0d missing", cycle, sts_index));
       sts_index++;
     end
@@ -565,7 +579,8 @@ module tb_corrector #(
   endfunction
 
   // Correct-mode words, then detect-only words under continuous traffic, then
-  // detect-only words after idle gaps, then a short cut word behind a correct one
+  // detect-only words after idle gaps, then a short cut word behind a correct one,
+  // then runs of one-beat cut words (SOC held high) alone and behind a correct one
   task automatic script_switch();
     int w;
     w = 0;
@@ -578,6 +593,13 @@ module tb_corrector #(
       w = add_word(w, 1'b1, 0, 1);
       w = add_word(w, 1'b1, 0, 0);
     end
+    w = add_word(w, 1'b1, 120, 0);
+    for (int i = 0; i < 12; i++) w = add_word(w, 1'b1, 0, 1);
+    w = add_word(w, 1'b0, 0, 0);
+    for (int i = 0; i < 8; i++) w = add_word(w, 1'b1, 0, 1);
+    w = add_word(w, 1'b1, 0, 0);
+    w = add_word(w, 1'b1, 30, 2);
+    w = add_word(w, 1'b1, 3, 0);
     generate_phase(w, 0, 0, 0);
     scripted = 1'b0;
   endtask
@@ -621,7 +643,10 @@ module tb_corrector #(
     items_failed = 0;
     beats_checked = 0;
     status_checked = 0;
-    detect_sts_delay_max = 0;
+    complete_sts_delay_max = 0;
+    cut_sts_delay_max = 0;
+    complete_sts_free = 0;
+    cut_sts_free = 0;
     detect_delay_max = 0;
     detect_beats = 0;
     drive_idle();
@@ -646,12 +671,21 @@ module tb_corrector #(
 
     $display("tb_corrector: seed %0d, %0d beats and %0d statuses checked, %0d detect beats",
              seed, beats_checked, status_checked, detect_beats);
-    $display("tb_corrector: longest detect delay %0d, detect status at most %0d after the last beat (no gap before a cut)",
-             detect_delay_max, detect_sts_delay_max);
+    $display("tb_corrector: longest detect delay %0d", detect_delay_max);
+    $display("tb_corrector: detect status once drained, at most %0d after the last input beat (%0d words), at most %0d after the cutting SOC (%0d cut words)",
+             complete_sts_delay_max, complete_sts_free, cut_sts_delay_max, cut_sts_free);
     $display("tb_corrector: peak occupancy %0d of %0d rows, %0d of %0d words", rows_peak, ROWS,
              words_peak, WORDS);
     if (beats_checked == 0 || status_checked == 0) begin
       fail("nothing was checked");
+      items_failed++;
+    end
+    if (DETECT_EN != 0 && (complete_sts_free == 0 || cut_sts_free == 0)) begin
+      fail("no drained detect-only word to measure the status delay on");
+      items_failed++;
+    end
+    if (complete_sts_delay_max > D_BYPASS || cut_sts_delay_max > D_BYPASS) begin
+      fail($sformatf("detect status delay above %0d cycles", D_BYPASS));
       items_failed++;
     end
     $display("tb_corrector: %0d passed, %0d failed", beats_checked + status_checked - items_failed,
