@@ -144,12 +144,28 @@ Word status
 -----------
 
 Every word, cut words included, produces exactly one status transfer with
-``rx_sts_valid``, in word order. For a correct-mode word the status comes
-exactly 2 cycles after its last output beat. For a detect-only word it comes
-at most 4 cycles after its last output beat. A cut detect-only word is known
-to have ended only when the cutting SOC arrives, so its status comes at most 5
-cycles after that SOC beat if this is later. A status can come after the next
-word's first beat.
+``rx_sts_valid``, in word order, so a detect-only status never overtakes the
+status of an earlier correct-mode word. A status can come after the next
+word's first beat. For a correct-mode word the status comes exactly 2 cycles
+after its last output beat.
+
+For a detect-only word, let l be the cycle of its last output beat and
+``s_prev`` the cycle of the previous word's status. The status of a complete
+detect-only word comes no later than cycle ``max(l, s_prev + 1)``. When the
+output has drained, l is ``E + D_BYPASS``, so the status comes at most
+``D_BYPASS`` cycles after the word's last input beat, with its last output
+beat or before it.
+
+A cut detect-only word is known to have ended only when the cutting SOC
+arrives, in cycle c. Its status comes no later than cycle
+``max(c + D_BYPASS, l, s_prev + 1)``. The verdict of a cut word needs no
+syndromes, because it is always uncorrectable.
+
+For example, take a drained output and a detect-only word whose beats arrive
+in cycles 100 to 116. They leave in cycles 104 to 120, and the status comes in
+cycle 120 at the latest. Had an SOC in cycle 110 cut the word after three
+beats, its last beat (cycle 102) would leave in cycle 106 and the status would
+come in cycle 114 at the latest.
 
 ===================== =======================================================
 Field                 Value

@@ -50,8 +50,10 @@ is the contract between units:
 Event                                 Cycle
 ===================================== =======================================
 row of beat b written to delay buffer arrival + 1
+word end and zero flag (complete)     E + 3
+word end and zero flag (cut word)     E + 4 (the cutting SOC is at E + 1)
 syndrome record (complete word)       E + SYN_DELAY (E + 4)
-syndrome record (cut word)            E + 5 (the cutting SOC is at E + 1)
+syndrome record (cut word)            E + 5
 locator buffer slot written           before V + K_CHIEN
 Chien reads the slot                  V + K_CHIEN
 roots of beat b pushed to Forney      at most V + K_CHIEN + b + CHIEN_PUSH
@@ -138,11 +140,17 @@ descriptor and erasure list of a word that ends. For a complete word it is in
 the same cycle as the word's last beat. For a cut word it is in the cycle of
 the cutting SOC's beat. The syndrome unit returns ``syn_rec_*`` exactly two
 cycles after ``in_wend_valid``, with the syndromes of the beats since the
-last first beat when the word is complete.
+last first beat when the word is complete. One cycle after
+``in_wend_valid`` it already gives ``syn_end_*``, the descriptor and the zero
+flag. The flag is a zero test of the held sums before the pad scaling, which
+cannot turn a non-zero sum into zero. It is combinational (a 300-bit OR tree
+behind the sum registers) and goes to the corrector without another register,
+because a detect-only status must leave with the word's last beat.
 
-Syndrome record consumers: the solver queues iterated words, the Chien unit
-keeps the descriptor of iterated words in its own schedule, and the
-corrector stores every descriptor in its word schedule with the zero flag.
+Syndrome record consumers: the solver queues iterated words, and the Chien
+unit keeps the descriptor of iterated words in its own schedule. The
+corrector takes ``syn_end_*`` instead and stores every descriptor in its word
+schedule with the zero flag.
 
 Code switch: ``ing_code_take`` is asserted in the port cycle of the SOC beat
 that takes the pending code, and ``ing_code_active`` follows one cycle later.
@@ -191,11 +199,27 @@ the word schedule of 128 descriptors, verdicts and zero flags indexed by
 SEQ. It reads beat b at ``V + LATENCY + b - READ_LEAD``, applies the error
 row when the word's verdict is ok and the row is valid, and drives the output
 and status of the interface specification. Changed symbols and bits are
-counted on the applied error rows. One status per word comes from an in-order
-walker over the word schedule, which takes a word's record in the cycle it
-arrives. The walker keeps a detect-only status from overtaking the status of
-an earlier correct-mode word, which is due two cycles after that word's last
-beat.
+counted on the applied error rows.
+
+One status per word comes from an in-order walker over the word schedule. A
+correct-mode status comes from the end of the statistics pipeline, two cycles
+after the word's last beat, and always belongs to the word at the walker. The
+walker gives a detect-only status in the first cycle in which three things
+hold: the walker has reached the word, the word's record is known (it is used
+in its arrival cycle, E + 3 or E + 4 for a cut word), and the read of the
+word's last row issued in an earlier cycle, so that row reaches the output no
+later than the status. The status thus comes in cycle ``max(l, s_prev + 1)``,
+or ``max(c + D_BYPASS, l, s_prev + 1)`` for a word cut by an SOC in cycle c,
+which is exactly the bound of the interface specification and never before
+the last beat. For a drained word that is E + 4, together with its last beat.
+
+A detect-only status never meets a correct-mode one. Every word has at least
+one beat, and a cutting SOC is the next word's first beat, which leaves
+D_BYPASS cycles after it at the earliest. By induction over the words, a
+detect-only status is therefore due no later than the next word's last beat,
+while a correct-mode status comes two cycles after its own last beat. The
+checker asserts that the two never meet, and that every detect-only status
+is within the bound measured from the row stamps (``a_detect_status_bound``).
 
 Encoder: framing and code switch (``acf_enc_frame``), a second syndrome
 instance over the message with parity and pad lanes zeroed, the evaluator
