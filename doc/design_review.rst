@@ -163,3 +163,66 @@ A second reading of the plan found one more case.
        allowed inside the word. The encoder latency is B_MAX + 3, so V is
        known before a word's first beat leaves.
      - ``top_detect_gap_word`` and the gap pattern of ``top_modes_uc5_encoder``
+
+Later changes
+-------------
+
+The detect-only status change below altered the receive path after the
+first landing. It was reviewed in the same way, by a reviewer who had only
+the requirements, the change and its plan, and who worked the cases listed
+in the last row through a simulation of the receive path. The solver timing
+row records an analysis that replaced sampled figures and changed no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 26 20
+
+   * - No.
+     - Failing case
+     - Fix
+     - Covered by
+   * - 16
+     - A detect-only word on a drained output whose last beat arrives in
+       cycle E leaves that beat in E + 4, but its status came in E + 5,
+       because the zero flag reached the corrector only with the syndrome
+       record and the status waited until the beat had left the output
+       register. A word cut by an SOC in cycle c had its status in c + 5.
+       Use case 5 allows 4 cycles after the last beat. Serious.
+     - The syndrome unit sends each word's descriptor and the zero test of
+       its held sums at E + 3, a cycle ahead of the record, and the
+       corrector takes its records from there. A word's rows count as gone
+       once the read of its last row has issued. The status now comes in
+       cycle max(l, s_prev + 1), or max(c + 4, l, s_prev + 1) for a cut
+       word, as the interface specification states.
+     - ``corrector`` and ``corrector_min`` (exact status cycle of every
+       word), the corrector checker's status bound in every test,
+       ``top_uc5_detect`` and ``top_detect_gap_word``
+   * - 17
+     - Review of row 16: a detect-only status decided one cycle earlier
+       could meet a correct-mode status in the same cycle, or overtake it.
+       Worked cases: a detect-only word of 2 and of 17 beats right behind a
+       correct-mode word, two one-beat cut detect-only words behind a
+       correct-mode word, SOC held high for 40 beats, a cut word after a
+       300-cycle gap, a lag sweep of -6 to +6 cycles between a detect-only
+       last beat and the previous status, correct to detect to correct
+       switches under traffic, gaps inside detect-only words, and reset 0
+       to 5 cycles after a word end. No fault was found. The ordering
+       argument in the microarchitecture page was restated, because a
+       detect-only status can come one cycle after the next word's last
+       beat. Minor.
+     - None needed in the RTL.
+     - ``top_uc3_switch``, ``top_review_soc_run``, ``top_review_cut_gap``,
+       ``top_uc6_reset`` and the corrector checker's assertion that two
+       statuses never meet
+   * - 18
+     - Sampled sequences put the worst solver wait at 19 cycles and the
+       latest locator write at V + 59, while an independent model of the
+       same timing found waits of 26 cycles and about 2 cycles of margin.
+       Neither figure could stand. Minor.
+     - An exhaustive search of the solver's timing state over every legal
+       code sequence (``make timing-solver``) gives a worst wait of 26
+       cycles, a latest write at V + 63 against a read at V + 66 and a
+       peak input queue of 13 of 16, so no sequence misses. The RTL
+       matches the search cycle for cycle on its worst sequences.
+     - ``solver_worst``, ``solver_mixed`` and ``top_review_solver_worst``
+       (each word's wait and write cycle against the search)

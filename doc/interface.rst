@@ -153,8 +153,9 @@ For a detect-only word, let l be the cycle of its last output beat and
 ``s_prev`` the cycle of the previous word's status. The status of a complete
 detect-only word comes no later than cycle ``max(l, s_prev + 1)``. When the
 output has drained, l is ``E + D_BYPASS``, so the status comes at most
-``D_BYPASS`` cycles after the word's last input beat, with its last output
-beat or before it.
+``D_BYPASS`` cycles after the word's last input beat, together with its last
+output beat. A detect-only status never comes before the word's last output
+beat.
 
 A cut detect-only word is known to have ended only when the cutting SOC
 arrives, in cycle c. Its status comes no later than cycle
@@ -163,9 +164,9 @@ syndromes, because it is always uncorrectable.
 
 For example, take a drained output and a detect-only word whose beats arrive
 in cycles 100 to 116. They leave in cycles 104 to 120, and the status comes in
-cycle 120 at the latest. Had an SOC in cycle 110 cut the word after three
-beats, its last beat (cycle 102) would leave in cycle 106 and the status would
-come in cycle 114 at the latest.
+cycle 120 at the latest. Had the word stopped after three beats (cycles 100 to
+102) and an SOC in cycle 110 cut it, its last beat would leave in cycle 106
+and the status would come in cycle 114 at the latest.
 
 ===================== =======================================================
 Field                 Value

@@ -215,8 +215,11 @@ the last beat. For a drained word that is E + 4, together with its last beat.
 A detect-only status never meets a correct-mode one. Every word has at least
 one beat, and a cutting SOC is the next word's first beat, which leaves
 D_BYPASS cycles after it at the earliest. By induction over the words, a
-detect-only status is therefore due no later than the next word's last beat,
-while a correct-mode status comes two cycles after its own last beat. The
+detect-only status therefore comes at most one cycle after the next word's
+last beat, while a correct-mode status comes two cycles after its own last
+beat. For example, a correct-mode word followed by two one-beat cut
+detect-only words gives the first of them its status one cycle after the
+second one's beat leaves. The
 checker asserts that the two never meet, and that every detect-only status
 is within the bound measured from the row stamps (``a_detect_status_bound``).
 
