@@ -26,8 +26,6 @@ package acf_tb_pkg;
   localparam int D_BYPASS = 4;
   localparam int ENC_LATENCY = B_MAX + 3;
   localparam int STS_CORRECT_DELAY = 2;
-  localparam int STS_DETECT_MAX = 4;
-  localparam int STS_CUT_MAX = 5;
   localparam int ERASURE_SAT = 2 * T_MAX + 1;
   localparam int SYM_MASK = (1 << SYM_W) - 1;
 
@@ -443,6 +441,8 @@ package acf_tb_pkg;
     bit obs_uncorr;
     bit late_reported;
     bit status_seen;
+    longint status_cycle;
+    longint status_due;
     bit failed;
 
     function new(int seq, acf_code code);
@@ -484,6 +484,7 @@ package acf_tb_pkg;
     acf_exp_word rx_words[$];
     int rx_seq;
     longint rx_last_out;
+    longint rx_last_status;
     acf_word sent_queue[$];
 
     // Transmit framing
@@ -536,6 +537,7 @@ package acf_tb_pkg;
       rx_words.delete();
       sent_queue.delete();
       rx_last_out = -1000;
+      rx_last_status = -1000;
       tx_in_word = 0;
       tx_cur = null;
       tx_words.delete();
@@ -759,15 +761,23 @@ package acf_tb_pkg;
       retire();
     endfunction
 
-    // Latest cycle for a status once every beat has left. A cut detect-only
-    // word may also take until 5 cycles after the cutting SOC (E + 1).
+    // Latest cycle for a status once every beat has left. A detect-only
+    // status is due with the last output beat, or one cycle after the
+    // previous status. A cut one may wait until D_BYPASS after the cutting
+    // SOC, which is the first cycle the cut is known.
     function longint status_deadline(acf_exp_word w);
-      longint last;
+      longint last, due;
       last = w.out_cycle[w.out_cycle.size()-1];
       if (!w.detect) return last + STS_CORRECT_DELAY;
-      if (w.cut && w.end_cycle + 1 + STS_CUT_MAX > last + STS_DETECT_MAX)
-        return w.end_cycle + 1 + STS_CUT_MAX;
-      return last + STS_DETECT_MAX;
+      due = (last > rx_last_status + 1) ? last : rx_last_status + 1;
+      if (w.cut && w.end_cycle + 1 + D_BYPASS > due) due = w.end_cycle + 1 + D_BYPASS;
+      return due;
+    endfunction
+
+    // Detect-only status after the last input beat, or after the cutting SOC
+    function int status_after_input(acf_exp_word w);
+      if (!w.status_seen || w.k() == 0) return -1;
+      return int'(w.status_cycle - (w.cut ? w.end_cycle + 1 : w.in_cycle[w.k()-1]));
     endfunction
 
     function void rx_status(bit valid, bit uncorr, bit detect, bit cut, int symbols, int bits,
@@ -786,7 +796,8 @@ package acf_tb_pkg;
           last = w.out_cycle[w.out_cycle.size()-1];
           if (cycle > status_deadline(w)) begin
             w.late_reported = 1;
-            w.fail($sformatf("status missing, last beat in %0d", last));
+            w.fail($sformatf(
+                   "status missing, due by %0d, last beat in %0d", status_deadline(w), last));
           end
         end
         return;
@@ -798,16 +809,22 @@ package acf_tb_pkg;
       end
 
       w.status_seen = 1;
-      w.obs_uncorr  = uncorr;
+      w.status_cycle = cycle;
+      w.obs_uncorr = uncorr;
       if (w.detect) begin
-        if (w.beats_out == w.k() && cycle > status_deadline(w))
-          w.fail($sformatf(
-                 "detect-only status in cycle %0d, last beat in %0d, word ended in %0d, cut %0b",
-                 cycle,
-                 w.out_cycle[w.out_cycle.size()-1],
-                 w.end_cycle,
-                 w.cut
-                 ));
+        if (w.beats_out == w.k()) begin
+          w.status_due = status_deadline(w);
+          if (cycle > w.status_due && !w.late_reported)
+            w.fail($sformatf(
+                   "detect-only status in cycle %0d, due by %0d (last input %0d, last output %0d, previous status %0d, cut %0b)",
+                   cycle,
+                   w.status_due,
+                   w.in_cycle[w.k()-1],
+                   w.out_cycle[w.out_cycle.size()-1],
+                   rx_last_status,
+                   w.cut
+                   ));
+        end
       end else begin
         if (w.beats_out != w.k()) w.fail("status before the last output beat");
         else if (cycle != w.out_cycle[w.out_cycle.size()-1] + STS_CORRECT_DELAY)
@@ -815,6 +832,7 @@ package acf_tb_pkg;
                  "status in cycle %0d, last beat in %0d", cycle, w.out_cycle[w.out_cycle.size()-1]
                  ));
       end
+      rx_last_status = cycle;
       if (uncorr != w.uncorr) w.fail($sformatf("sts_uncorr %0b, expected %0b", uncorr, w.uncorr));
       if (detect != w.detect) w.fail($sformatf("sts_detect %0b, expected %0b", detect, w.detect));
       if (cut != w.cut) w.fail($sformatf("sts_cut %0b, expected %0b", cut, w.cut));

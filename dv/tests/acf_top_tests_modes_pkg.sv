@@ -566,29 +566,85 @@ package acf_top_tests_modes_pkg;
         status_delay = int'(sts_cycles[i] - x.out_cycle[x.out_cycle.size()-1]);
     endfunction
 
-    // Drained detect words: every beat at D_BYPASS, status within 4
+    // Latest status of a detect-only word: its last output beat, one cycle
+    // after the previous status, and D_BYPASS after a cutting SOC
+    function longint detect_status_due(int i);
+      acf_exp_word x;
+      longint due;
+      x = rx_sent[i];
+      due = x.out_cycle[x.k()-1];
+      if (i > 0 && i - 1 < sts_cycles.size() && sts_cycles[i-1] + 1 > due) due = sts_cycles[i-1] + 1;
+      if (x.cut && i + 1 < rx_sent.size() && rx_sent[i+1].in_cycle[0] + D_BYPASS > due)
+        due = rx_sent[i+1].in_cycle[0] + D_BYPASS;
+      return due;
+    endfunction
+
+    // Status after the last input beat, or after the cutting SOC
+    function int input_status_delay(int i);
+      acf_exp_word x;
+      x = rx_sent[i];
+      if (i >= sts_cycles.size() || x.k() == 0) return -1;
+      if (x.cut) begin
+        if (i + 1 >= rx_sent.size()) return -1;
+        return int'(sts_cycles[i] - rx_sent[i+1].in_cycle[0]);
+      end
+      return int'(sts_cycles[i] - x.in_cycle[x.k()-1]);
+    endfunction
+
+    function void check_detect_status_time(int i, string what);
+      acf_exp_word x;
+      x = rx_sent[i];
+      if (i >= sts_cycles.size() || x.out_cycle.size() != x.k() || x.k() == 0) begin
+        check(0, {what, ": no status or missing beats"});
+        return;
+      end
+      check(sts_cycles[i] <= detect_status_due(i), $sformatf(
+            "%s: status in cycle %0d, due by %0d", what, sts_cycles[i], detect_status_due(i)));
+    endfunction
+
+    // Worst status delay after the last input beat of drained words
+    int drained_status_hi = -1;
+    int drained_status_words = 0;
+
+    function void drained_status(int i, string what);
+      int s;
+      s = input_status_delay(i);
+      check(s >= 0 && s <= D_BYPASS, $sformatf(
+            "%s: status %0d cycles after the last input beat%s", what, s,
+            rx_sent[i].cut ? " (cutting SOC)" : ""));
+      if (s > drained_status_hi) drained_status_hi = s;
+      drained_status_words++;
+    endfunction
+
+    function void report_drained_status();
+      $display(
+          "detect-only status once drained: at most %0d cycles after the last input beat or cutting SOC (%0d words, limit %0d)",
+          drained_status_hi, drained_status_words, D_BYPASS);
+      check(drained_status_words > 0, "no drained detect-only word was measured");
+    endfunction
+
+    // Drained detect words: every beat and the status at D_BYPASS
     function void check_drained(acf_exp_word xs[$], acf_word ws[$]);
-      int lo, hi, status_hi, input_hi;
+      int lo, hi, status_hi;
       lo = 1 << 30;
       hi = -1;
       status_hi = -1;
-      input_hi = -1;
       foreach (xs[i]) begin
-        int d_lo, d_hi, s;
+        int d_lo, d_hi, s, index;
         delays(xs[i], d_lo, d_hi, s);
+        index = status_index(xs[i]);
         check(d_lo == D_BYPASS && d_hi == D_BYPASS, $sformatf(
               "drained detect word %0d: beat delay %0d..%0d", xs[i].seq, d_lo, d_hi));
-        check(s >= 0 && s <= STS_DETECT_MAX, $sformatf(
-              "drained detect word %0d: status %0d cycles after the last beat", xs[i].seq, s));
+        check_detect_status_time(index, $sformatf("drained detect word %0d", xs[i].seq));
+        drained_status(index, $sformatf("drained detect word %0d", xs[i].seq));
         check_detect_status(ws[i], xs[i]);
         if (d_lo < lo) lo = d_lo;
         if (d_hi > hi) hi = d_hi;
         if (s > status_hi) status_hi = s;
-        if (s >= 0 && s + d_hi > input_hi) input_hi = s + d_hi;
       end
       $display(
-          "detect-only, drained: data delay %0d..%0d cycles, status at most %0d cycles after the last output beat and %0d after the last input beat (%0d words)",
-          lo, hi, status_hi, input_hi, xs.size());
+          "detect-only, drained: data delay %0d..%0d cycles, status at most %0d cycles after the last output beat (%0d words)",
+          lo, hi, status_hi, xs.size());
     endfunction
 
     virtual task run();
@@ -675,6 +731,7 @@ package acf_top_tests_modes_pkg;
       env.read_counters();
       check(sts_cycles.size() == rx_sent.size(), $sformatf(
             "%0d statuses for %0d words", sts_cycles.size(), rx_sent.size()));
+      report_drained_status();
       print_checks();
     endtask
 
@@ -793,8 +850,7 @@ package acf_top_tests_modes_pkg;
             prev_out   = x.out_cycle[b];
           end
           check_detect_status(ws[i], x);
-          check(s >= 0 && s <= STS_DETECT_MAX, $sformatf(
-                "detect switch word %0d status %0d cycles after the last beat", i, s));
+          check_detect_status_time(first + i, $sformatf("detect switch word %0d", i));
           if (s > status_hi) status_hi = s;
         end
         prev_out = x.out_cycle[x.k()-1];
@@ -836,11 +892,12 @@ package acf_top_tests_modes_pkg;
       delays(x, d_lo, d_hi, s);
       check(d_lo == D_BYPASS && d_hi == D_BYPASS, $sformatf(
             "gap word beat delay %0d..%0d", d_lo, d_hi));
-      check(s >= 0 && s <= STS_DETECT_MAX, $sformatf("gap word status %0d after the last beat", s));
+      check_detect_status_time(rx_sent.size() - 1, "gap word");
+      drained_status(rx_sent.size() - 1, "gap word");
       check_detect_status(w, x);
       $display(
-          "detect-only gap word (%s, %0d errors): beat delay %0d..%0d, status %0d cycles after the last beat",
-          code_str(c), e, d_lo, d_hi, s);
+          "detect-only gap word (%s, %0d errors): beat delay %0d..%0d, status %0d cycles after the last output beat, %0d after the last input beat",
+          code_str(c), e, d_lo, d_hi, s, input_status_delay(rx_sent.size() - 1));
     endtask
 
     // The cut is only known at the next SOC
@@ -871,17 +928,12 @@ package acf_top_tests_modes_pkg;
       check(x.obs_uncorr && x.detect && !x.obs_poison && bit_exact(x) && !x.failed,
             "cut detect word status or data");
       if (i < sts_cycles.size()) begin
-        longint after_soc, after_beat;
-        after_soc  = sts_cycles[i] - cutting_soc;
-        after_beat = sts_cycles[i] - x.out_cycle[x.k()-1];
-        check(after_soc <= STS_CUT_MAX || after_beat <= STS_DETECT_MAX, $sformatf(
-              "cut word status %0d cycles after the cutting SOC, %0d after the last beat",
-              after_soc,
-              after_beat
-              ));
+        check_detect_status_time(i, $sformatf("cut word of %0d beats", kept));
+        drained_status(i, $sformatf("cut word of %0d beats", kept));
         $display(
-            "detect-only cut word, %0d beats, %0d idle cycles, next word %s: status %0d cycles after the cutting SOC",
-            kept, gap, next_code.detect ? "detect-only" : "correct mode", after_soc);
+            "detect-only cut word, %0d beats, %0d idle cycles, next word %s: status %0d cycles after the cutting SOC, %0d after the last output beat",
+            kept, gap, next_code.detect ? "detect-only" : "correct mode", input_status_delay(i),
+            s);
       end else begin
         check(0, "cut word has no status");
       end
@@ -916,6 +968,7 @@ package acf_top_tests_modes_pkg;
       env.set_code(c);
       send_rx(env.channel.new_word(c));
       cut_word(c, 9, 30, default_code());
+      report_drained_status();
       print_checks();
     endtask
   endclass
