@@ -15,4 +15,5 @@ acf_tb_pkg.sv
 ../tests/acf_top_tests_pkg.sv
 ../tests/acf_top_tests_modes_pkg.sv
 ../tests/acf_top_tests_stress_pkg.sv
+../tests/acf_top_tests_replay_pkg.sv
 tb_top.sv

@@ -121,6 +121,7 @@ module tb;
     test = create_test(name, env);
     if (test == null) test = acf_top_tests_modes_pkg::create_modes_test(name, env);
     if (test == null) test = acf_top_tests_stress_pkg::create_stress_test(name, env);
+    if (test == null) test = acf_top_tests_replay_pkg::create_replay_test(name, env);
     if (test == null) begin
       $error("unknown test %s", name);
       $finish;
