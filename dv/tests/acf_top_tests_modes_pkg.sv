@@ -571,9 +571,10 @@ package acf_top_tests_modes_pkg;
     function longint detect_status_due(int i);
       acf_exp_word x;
       longint due;
-      x = rx_sent[i];
+      x   = rx_sent[i];
       due = x.out_cycle[x.k()-1];
-      if (i > 0 && i - 1 < sts_cycles.size() && sts_cycles[i-1] + 1 > due) due = sts_cycles[i-1] + 1;
+      if (i > 0 && i - 1 < sts_cycles.size() && sts_cycles[i-1] + 1 > due)
+        due = sts_cycles[i-1] + 1;
       if (x.cut && i + 1 < rx_sent.size() && rx_sent[i+1].in_cycle[0] + D_BYPASS > due)
         due = rx_sent[i+1].in_cycle[0] + D_BYPASS;
       return due;
@@ -610,8 +611,11 @@ package acf_top_tests_modes_pkg;
       int s;
       s = input_status_delay(i);
       check(s >= 0 && s <= D_BYPASS, $sformatf(
-            "%s: status %0d cycles after the last input beat%s", what, s,
-            rx_sent[i].cut ? " (cutting SOC)" : ""));
+            "%s: status %0d cycles after the last input beat%s",
+            what,
+            s,
+            rx_sent[i].cut ? " (cutting SOC)" : ""
+            ));
       if (s > drained_status_hi) drained_status_hi = s;
       drained_status_words++;
     endfunction
@@ -932,8 +936,7 @@ package acf_top_tests_modes_pkg;
         drained_status(i, $sformatf("cut word of %0d beats", kept));
         $display(
             "detect-only cut word, %0d beats, %0d idle cycles, next word %s: status %0d cycles after the cutting SOC, %0d after the last output beat",
-            kept, gap, next_code.detect ? "detect-only" : "correct mode", input_status_delay(i),
-            s);
+            kept, gap, next_code.detect ? "detect-only" : "correct mode", input_status_delay(i), s);
       end else begin
         check(0, "cut word has no status");
       end

@@ -145,12 +145,14 @@ package acf_top_tests_replay_pkg;
         string key;
         key = parts[i].substr(0, 3);
         if (parts[i].len() > 4 && key == "err=") begin
-          if (!positions(number, parts[i].substr(4, parts[i].len() - 1), entry.code.n,
-                         entry.errors))
+          if (!positions(
+                  number, parts[i].substr(4, parts[i].len() - 1), entry.code.n, entry.errors
+              ))
             return 0;
         end else if (parts[i].len() > 4 && key == "era=") begin
-          if (!positions(number, parts[i].substr(4, parts[i].len() - 1), entry.code.n,
-                         entry.erasures))
+          if (!positions(
+                  number, parts[i].substr(4, parts[i].len() - 1), entry.code.n, entry.erasures
+              ))
             return 0;
         end else begin
           file_error(number, $sformatf("unknown field '%s'", parts[i]));
@@ -169,7 +171,9 @@ package acf_top_tests_replay_pkg;
         return 0;
       end
       number = 0;
-      while ($fgets(text, fd) > 0) begin
+      while ($fgets(
+          text, fd
+      ) > 0) begin
         acf_replay_line entry;
         int hash;
         number++;
@@ -221,7 +225,9 @@ package acf_top_tests_replay_pkg;
           if (earliest > soc - 1) begin
             file_error(entry.line, $sformatf(
                        "the change to %s needs an RX_CODE write completing in cycles %0d to %0d of the list, but the write before it completes in cycle %0d and each write takes %0d cycles",
-                       code_str(entry.code),
+                       code_str(
+                           entry.code
+                       ),
                        lines[i-1].soc,
                        soc - 1,
                        previous_done,
@@ -246,7 +252,7 @@ package acf_top_tests_replay_pkg;
         w.rx[entry.erasures[i]] = env.rng.symbol();
       end
       w.cut_beats = entry.k;
-      w.pattern = $sformatf("line %0d", entry.line);
+      w.pattern   = $sformatf("line %0d", entry.line);
       w.count();
       return w;
     endfunction
@@ -255,7 +261,7 @@ package acf_top_tests_replay_pkg;
     // cycle the schedule gives it
     task drive(acf_word words[$], output longint base);
       virtual acf_rx_in_if rx;
-      virtual acf_apb_if apb;
+      virtual acf_apb_if   apb;
       int word, beat, writer;
       rx = env.rx_in_vif;
       apb = env.apb_vif;
@@ -271,8 +277,8 @@ package acf_top_tests_replay_pkg;
         if (word < lines.size() && cycle == lines[word].soc + beat) begin
           if (beat == 0) env.sb.sent_queue.push_back(words[word]);
           rx.valid = 1;
-          rx.soc = (beat == 0);
-          rx.data = words[word].beat_data(beat);
+          rx.soc   = (beat == 0);
+          rx.data  = words[word].beat_data(beat);
           rx.erase = words[word].beat_erase(beat);
           beat++;
           if (beat == lines[word].k) begin
@@ -306,8 +312,10 @@ package acf_top_tests_replay_pkg;
                 "line %0d: RX_CODE write completed without its wait state", lines[writer].line));
         if (writer < lines.size() && cycle == lines[writer].write_done) begin
           check(apb.pready === 1'b1, $sformatf(
-                "line %0d: RX_CODE write did not complete in cycle %0d", lines[writer].line,
-                base + cycle));
+                "line %0d: RX_CODE write did not complete in cycle %0d",
+                lines[writer].line,
+                base + cycle
+                ));
           writer++;
           while (writer < lines.size() && lines[writer].write_done < 0) writer++;
         end
@@ -342,15 +350,25 @@ package acf_top_tests_replay_pkg;
         if (first + i >= env.sb.finished.size()) break;
         x = env.sb.finished[first+i];
         check(x.in_cycle[0] == base + lines[i].soc, $sformatf(
-              "line %0d: SOC in cycle %0d, planned for %0d", lines[i].line, x.in_cycle[0],
-              base + lines[i].soc));
-        check(x.k() == lines[i].k && x.cut == (lines[i].k < beats_of(lines[i].code.n)),
-              $sformatf("line %0d: %0d beats framed, cut %0b", lines[i].line, x.k(), x.cut));
+              "line %0d: SOC in cycle %0d, planned for %0d",
+              lines[i].line,
+              x.in_cycle[0],
+              base + lines[i].soc
+              ));
+        check(x.k() == lines[i].k && x.cut == (lines[i].k < beats_of(lines[i].code.n)), $sformatf(
+              "line %0d: %0d beats framed, cut %0b", lines[i].line, x.k(), x.cut));
         check(same_code(x.code, lines[i].code), $sformatf(
-              "line %0d: decoded under %s, listed %s", lines[i].line, code_str(x.code),
-              code_str(lines[i].code)));
-        check(x.source == words[i], $sformatf("line %0d: output matched to another word",
-                                              lines[i].line));
+              "line %0d: decoded under %s, listed %s",
+              lines[i].line,
+              code_str(
+                  x.code
+              ),
+              code_str(
+                  lines[i].code
+              )
+              ));
+        check(x.source == words[i], $sformatf(
+              "line %0d: output matched to another word", lines[i].line));
       end
       $display("replay %s: %0d words, %0d code writes, %0d cycles of input", path, lines.size(),
                count_writes(), last_cycle);
