@@ -70,6 +70,35 @@ package acf_tb_pkg;
     endfunction
   endclass
 
+  // Port-level scenarios, counted by the cover monitor for the tests
+  localparam int COVER_RX_CODE_CHANGE_FULL = 0;
+  localparam int COVER_TX_CODE_CHANGE_BUSY = 1;
+  localparam int COVER_CORRECT_TO_DETECT = 2;
+  localparam int COVER_DETECT_TO_CORRECT = 3;
+  localparam int COVER_ERASURES_OVER_LIMIT = 4;
+  localparam int COVER_PAD_LANE_ERASURE = 5;
+  localparam int COVER_RESET_MID_WORD = 6;
+  localparam int COVER_POINTS = 7;
+
+  class acf_port_cover;
+    static int hits[COVER_POINTS];
+    static
+    string
+    names[COVER_POINTS] = '{
+        "rx_code_change_full",
+        "tx_code_change_busy",
+        "correct_to_detect",
+        "detect_to_correct",
+        "erasures_over_limit",
+        "pad_lane_erasure",
+        "reset_mid_word"
+    };
+
+    static function void hit(int point);
+      hits[point]++;
+    endfunction
+  endclass
+
   // Seeded generator for bulk draws
   class acf_rng;
     longint unsigned state;
@@ -808,9 +837,9 @@ package acf_tb_pkg;
         return;
       end
 
-      w.status_seen = 1;
+      w.status_seen  = 1;
       w.status_cycle = cycle;
-      w.obs_uncorr = uncorr;
+      w.obs_uncorr   = uncorr;
       if (w.detect) begin
         if (w.beats_out == w.k()) begin
           w.status_due = status_deadline(w);

@@ -66,6 +66,27 @@ module tb;
       .pslverr(apb_if.pslverr)
   );
 
+  acf_tb_port_cover port_cover (
+      .clk(clk),
+      .rst_n(rx_in_if.rst_n),
+      .rx_in_valid(rx_in_if.valid),
+      .rx_in_soc(rx_in_if.soc),
+      .rx_in_erase(rx_in_if.erase),
+      .rx_out_valid(rx_out_if.valid),
+      .rx_out_soc(rx_out_if.soc),
+      .tx_in_valid(tx_if.in_valid),
+      .tx_in_soc(tx_if.in_soc),
+      .tx_out_valid(tx_if.out_valid),
+      .tx_out_soc(tx_if.out_soc),
+      .psel(apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite(apb_if.pwrite),
+      .paddr(apb_if.paddr),
+      .pwdata(apb_if.pwdata),
+      .pstrb(apb_if.pstrb),
+      .pready(apb_if.pready)
+  );
+
   // Clock
   initial begin
     clk = 0;
@@ -122,6 +143,7 @@ module tb;
     if (test == null) test = acf_top_tests_modes_pkg::create_modes_test(name, env);
     if (test == null) test = acf_top_tests_stress_pkg::create_stress_test(name, env);
     if (test == null) test = acf_top_tests_replay_pkg::create_replay_test(name, env);
+    if (test == null) test = acf_top_tests_cover_pkg::create_cover_test(name, env);
     if (test == null) begin
       $error("unknown test %s", name);
       $finish;
