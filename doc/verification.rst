@@ -38,6 +38,64 @@ The uncorrectable-rate test writes its counts to a file, and
 SciPy. The regression list runs the script after the simulation, and the
 test fails if a count lies outside three standard deviations.
 
+Replayed word lists
+~~~~~~~~~~~~~~~~~~~
+
+The ``replay`` test (``+TEST=replay +words=FILE``) drives a list of words
+through the receive port with the scoreboard as reference. Each line holds
+one word, and ``#`` starts a comment::
+
+   gap n t limit mode k [err=P,P,...] [era=Q,Q,...]
+
+``gap`` is the number of idle cycles before the word's first beat, ``mode``
+is ``correct`` or ``detect``, and ``k`` is the number of beats sent. A word
+with fewer than ``ceil(n/LANES)`` beats is cut by the next word's SOC, so
+the last line must be complete. Positions are symbol indices
+``p = LANES*beat + lane`` below n. An ``err`` position gets a random non-zero
+error value from the seed, and an ``era`` position is flagged as erased and
+gets a random symbol, which may equal the one sent.
+
+The test works out the SOC cycle of every word before it drives anything.
+When the code changes from one line to the next, the RX_CODE write must
+complete between the previous word's SOC and the cycle before this word's
+SOC, and consecutive writes are at least 3 cycles apart. A list that asks
+for a change the port cannot deliver in time fails with the line number and
+the window it needed. Every word must then leave under the code of its
+line, framed as listed, with every beat and status checked by the
+scoreboard. The lists of the regression are in ``dv/tests/cases``.
+
+Port-level cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/acf_tb_port_cover.sv`` sees only the top's ports. It keeps its own
+copy of the code registers and of the receive framing, and it counts a word
+as in flight from its SOC until its first output beat.
+
+========================= ====================================================
+Cover property            Scenario
+========================= ====================================================
+c_rx_code_change_full     a new receive code taken at an SOC while the oldest
+                          word in flight started at least LATENCY - 10 cycles
+                          earlier
+c_tx_code_change_busy     the same for the transmit code, at least
+                          ENC_LATENCY - 10 cycles
+c_correct_to_detect       correct mode to detect-only, with the SOC at most 2
+                          cycles after the previous word's last beat
+c_detect_to_correct       the reverse switch, with the same spacing
+c_erasures_over_limit     a complete word with 2*T_MAX + 1 erasures on its
+                          non-pad lanes
+c_pad_lane_erasure        an erasure flag on a pad lane of a word's last beat
+c_reset_mid_word          reset asserted inside a word, with at least one more
+                          word in flight
+========================= ====================================================
+
+The ``port_scenarios`` test reaches each point on purpose and fails if the
+monitor did not count it, so a stimulus change that loses a case fails the
+regression itself. In the default build the existing tests also reach every
+point: ``uc3_switch`` the code change and both mode switches, ``uc5_encoder``
+the transmit change, ``uc4_erasures`` and ``latency`` the 31 erasures, most
+tests the pad-lane flags, and ``uc6_reset`` the reset.
+
 Formal proofs
 -------------
 
