@@ -28,11 +28,18 @@ package acf_top_tests_cover_pkg;
       $display("%s: %0d times", acf_port_cover::names[point], count);
     endfunction
 
-    // Full-size words back to back, the code written during the last one
-    task rx_change_full(acf_code next);
-      for (int i = 0; i < LATENCY / B_MAX + 1; i++)
-        send_then_switch(correctable_word(env.sb.next_code()),
-                         (i == LATENCY / B_MAX) ? next : null);
+    // Full-size words back to back, the code written during the last one.
+    // Tasks that wait get variables only, because Verilator crashed when a
+    // null literal or a function result went straight to one.
+    task rx_change_full(acf_code code);
+      acf_code next;
+      for (int i = 0; i < LATENCY / B_MAX + 1; i++) begin
+        acf_word w;
+        w = correctable_word(env.sb.next_code());
+        next = null;
+        if (i == LATENCY / B_MAX) next = code;
+        send_then_switch(w, next);
+      end
     endtask
 
     // Back-to-back encoder words, the code written after the third SOC
@@ -53,6 +60,7 @@ package acf_top_tests_cover_pkg;
       acf_code other;
       acf_code detect;
       acf_code shortened;
+      acf_code none;
       acf_word w;
       int tx_before;
       env.sb.keep_finished = 1;
@@ -97,7 +105,8 @@ package acf_top_tests_cover_pkg;
           w = word_with(detect, 0);
           send_then_switch(w, full);
           w = correctable_word(full);
-          send_then_switch(w, null);
+          none = null;
+          send_then_switch(w, none);
         end
         env.drain();
         expect_scenario(COVER_CORRECT_TO_DETECT);
