@@ -471,7 +471,6 @@ package acf_tb_pkg;
     bit late_reported;
     bit status_seen;
     longint status_cycle;
-    longint status_due;
     bit failed;
 
     function new(int seq, acf_code code);
@@ -841,17 +840,18 @@ package acf_tb_pkg;
       w.status_cycle = cycle;
       w.obs_uncorr   = uncorr;
       if (w.detect) begin
-        if (w.beats_out == w.k()) begin
-          w.status_due = status_deadline(w);
-          if (cycle > w.status_due && !w.late_reported)
+        longint due;
+        int delay;
+        if (w.beats_out == w.k() && !w.late_reported) begin
+          due   = status_deadline(w);
+          delay = status_after_input(w);
+          if (cycle > due)
             w.fail($sformatf(
-                   "detect-only status in cycle %0d, due by %0d (last input %0d, last output %0d, previous status %0d, cut %0b)",
+                   "detect-only status in cycle %0d, due by %0d, %0d cycles after the %s",
                    cycle,
-                   w.status_due,
-                   w.in_cycle[w.k()-1],
-                   w.out_cycle[w.out_cycle.size()-1],
-                   rx_last_status,
-                   w.cut
+                   due,
+                   delay,
+                   w.cut ? "cutting SOC" : "last input beat"
                    ));
         end
       end else begin
