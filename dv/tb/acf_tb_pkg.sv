@@ -26,8 +26,6 @@ package acf_tb_pkg;
   localparam int D_BYPASS = 4;
   localparam int ENC_LATENCY = B_MAX + 3;
   localparam int STS_CORRECT_DELAY = 2;
-  localparam int STS_DETECT_MAX = 4;
-  localparam int STS_CUT_MAX = 5;
   localparam int ERASURE_SAT = 2 * T_MAX + 1;
   localparam int SYM_MASK = (1 << SYM_W) - 1;
 
@@ -69,6 +67,35 @@ package acf_tb_pkg;
       errors++;
       if (errors <= MAX_ERROR_PRINTS) $display("ERROR [cycle %0d] %s", cycle, msg);
       else if (errors == MAX_ERROR_PRINTS + 1) $display("ERROR further messages suppressed");
+    endfunction
+  endclass
+
+  // Port-level scenarios, counted by the cover monitor for the tests
+  localparam int COVER_RX_CODE_CHANGE_FULL = 0;
+  localparam int COVER_TX_CODE_CHANGE_BUSY = 1;
+  localparam int COVER_CORRECT_TO_DETECT = 2;
+  localparam int COVER_DETECT_TO_CORRECT = 3;
+  localparam int COVER_ERASURES_OVER_LIMIT = 4;
+  localparam int COVER_PAD_LANE_ERASURE = 5;
+  localparam int COVER_RESET_MID_WORD = 6;
+  localparam int COVER_POINTS = 7;
+
+  class acf_port_cover;
+    static int hits[COVER_POINTS];
+    static
+    string
+    names[COVER_POINTS] = '{
+        "rx_code_change_full",
+        "tx_code_change_busy",
+        "correct_to_detect",
+        "detect_to_correct",
+        "erasures_over_limit",
+        "pad_lane_erasure",
+        "reset_mid_word"
+    };
+
+    static function void hit(int point);
+      hits[point]++;
     endfunction
   endclass
 
@@ -443,6 +470,7 @@ package acf_tb_pkg;
     bit obs_uncorr;
     bit late_reported;
     bit status_seen;
+    longint status_cycle;
     bit failed;
 
     function new(int seq, acf_code code);
@@ -484,6 +512,7 @@ package acf_tb_pkg;
     acf_exp_word rx_words[$];
     int rx_seq;
     longint rx_last_out;
+    longint rx_last_status;
     acf_word sent_queue[$];
 
     // Transmit framing
@@ -536,6 +565,7 @@ package acf_tb_pkg;
       rx_words.delete();
       sent_queue.delete();
       rx_last_out = -1000;
+      rx_last_status = -1000;
       tx_in_word = 0;
       tx_cur = null;
       tx_words.delete();
@@ -759,15 +789,23 @@ package acf_tb_pkg;
       retire();
     endfunction
 
-    // Latest cycle for a status once every beat has left. A cut detect-only
-    // word may also take until 5 cycles after the cutting SOC (E + 1).
+    // Latest cycle for a status once every beat has left. A detect-only
+    // status is due with the last output beat, or one cycle after the
+    // previous status. A cut one may wait until D_BYPASS after the cutting
+    // SOC, which is the first cycle the cut is known.
     function longint status_deadline(acf_exp_word w);
-      longint last;
+      longint last, due;
       last = w.out_cycle[w.out_cycle.size()-1];
       if (!w.detect) return last + STS_CORRECT_DELAY;
-      if (w.cut && w.end_cycle + 1 + STS_CUT_MAX > last + STS_DETECT_MAX)
-        return w.end_cycle + 1 + STS_CUT_MAX;
-      return last + STS_DETECT_MAX;
+      due = (last > rx_last_status + 1) ? last : rx_last_status + 1;
+      if (w.cut && w.end_cycle + 1 + D_BYPASS > due) due = w.end_cycle + 1 + D_BYPASS;
+      return due;
+    endfunction
+
+    // Detect-only status after the last input beat, or after the cutting SOC
+    function int status_after_input(acf_exp_word w);
+      if (!w.status_seen || w.k() == 0) return -1;
+      return int'(w.status_cycle - (w.cut ? w.end_cycle + 1 : w.in_cycle[w.k()-1]));
     endfunction
 
     function void rx_status(bit valid, bit uncorr, bit detect, bit cut, int symbols, int bits,
@@ -786,7 +824,8 @@ package acf_tb_pkg;
           last = w.out_cycle[w.out_cycle.size()-1];
           if (cycle > status_deadline(w)) begin
             w.late_reported = 1;
-            w.fail($sformatf("status missing, last beat in %0d", last));
+            w.fail($sformatf(
+                   "status missing, due by %0d, last beat in %0d", status_deadline(w), last));
           end
         end
         return;
@@ -797,17 +836,24 @@ package acf_tb_pkg;
         return;
       end
 
-      w.status_seen = 1;
-      w.obs_uncorr  = uncorr;
+      w.status_seen  = 1;
+      w.status_cycle = cycle;
+      w.obs_uncorr   = uncorr;
       if (w.detect) begin
-        if (w.beats_out == w.k() && cycle > status_deadline(w))
-          w.fail($sformatf(
-                 "detect-only status in cycle %0d, last beat in %0d, word ended in %0d, cut %0b",
-                 cycle,
-                 w.out_cycle[w.out_cycle.size()-1],
-                 w.end_cycle,
-                 w.cut
-                 ));
+        longint due;
+        int delay;
+        if (w.beats_out == w.k() && !w.late_reported) begin
+          due   = status_deadline(w);
+          delay = status_after_input(w);
+          if (cycle > due)
+            w.fail($sformatf(
+                   "detect-only status in cycle %0d, due by %0d, %0d cycles after the %s",
+                   cycle,
+                   due,
+                   delay,
+                   w.cut ? "cutting SOC" : "last input beat"
+                   ));
+        end
       end else begin
         if (w.beats_out != w.k()) w.fail("status before the last output beat");
         else if (cycle != w.out_cycle[w.out_cycle.size()-1] + STS_CORRECT_DELAY)
@@ -815,6 +861,7 @@ package acf_tb_pkg;
                  "status in cycle %0d, last beat in %0d", cycle, w.out_cycle[w.out_cycle.size()-1]
                  ));
       end
+      rx_last_status = cycle;
       if (uncorr != w.uncorr) w.fail($sformatf("sts_uncorr %0b, expected %0b", uncorr, w.uncorr));
       if (detect != w.detect) w.fail($sformatf("sts_detect %0b, expected %0b", detect, w.detect));
       if (cut != w.cut) w.fail($sformatf("sts_cut %0b, expected %0b", cut, w.cut));
