@@ -291,6 +291,13 @@ zero. A counter event in the same cycle as a CLEAR write is lost. TX_CODE
 writes in a build without the encoder are checked and stored, and have no
 other effect.
 
+A word shows in the counters from the second cycle after its status, and a
+counted stray beat from the third cycle after it arrived. A read returns the
+value held in its first access cycle, the cycle before ``pready`` is high.
+For example, a counter read that completes three or more cycles after a
+word's status includes that word, and one that completes in the status cycle
+or the two cycles after it does not.
+
 Reset
 -----
 
