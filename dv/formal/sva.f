@@ -9,5 +9,6 @@
 ../../rtl/acf_forney.v
 ../../rtl/acf_corrector.v
 ../../rtl/acf_rx.v
+../checkers/acf_rx_chk.sv
 acf_formal_sva.sv
 tb_formal_sva.sv

@@ -81,17 +81,16 @@ module tb_formal_sva;
     return code;
   endfunction
 
-  // Code writes, held pending until a SOC takes them as the register block does
+  // Code writes, held pending until a SOC takes them as the register block
+  // does. A write may replace a pending code in any cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       reg_rx_pend_valid <= 1'b0;
-    end else if (ing_code_take || !reg_rx_pend_valid) begin
-      if ($urandom_range(15) == 0) begin
-        reg_rx_pend_valid <= 1'b1;
-        reg_rx_pend_code <= random_code();
-      end else if (ing_code_take) begin
-        reg_rx_pend_valid <= 1'b0;
-      end
+    end else if ($urandom_range(7) == 0) begin
+      reg_rx_pend_valid <= 1'b1;
+      reg_rx_pend_code <= random_code();
+    end else if (ing_code_take) begin
+      reg_rx_pend_valid <= 1'b0;
     end
   end
 
@@ -164,18 +163,18 @@ module tb_formal_sva;
   end
 
   task automatic finish_run();
-    int unsigned passed = u_rx.u_rx_sva.checks + u_rx.u_solver.u_solver_sva.checks;
-    int unsigned failed = u_rx.u_rx_sva.failures + u_rx.u_solver.u_solver_sva.failures;
-    if (u_rx.u_rx_sva.sts_words != u_rx.u_rx_sva.in_words) begin
-      $error("%0d words in, %0d statuses out after draining", u_rx.u_rx_sva.in_words, u_rx.u_rx_sva.sts_words);
+    int unsigned passed = u_rx.u_rx_chk.checks + u_rx.u_solver.u_solver_sva.checks;
+    int unsigned failed = u_rx.u_rx_chk.failures + u_rx.u_solver.u_solver_sva.failures;
+    if (u_rx.u_rx_chk.sts_words != u_rx.u_rx_chk.in_ended) begin
+      $error("%0d words in, %0d statuses out after draining", u_rx.u_rx_chk.in_ended, u_rx.u_rx_chk.sts_words);
       failed++;
     end
-    if (u_rx.u_rx_sva.checks == 0 || u_rx.u_solver.u_solver_sva.checks == 0) begin
+    if (u_rx.u_rx_chk.checks == 0 || u_rx.u_solver.u_solver_sva.checks == 0) begin
       $error("no word reached the checks");
       failed++;
     end
     $display("tb_formal_sva: %0d word statuses and %0d locator writes checked",
-             u_rx.u_rx_sva.checks, u_rx.u_solver.u_solver_sva.checks);
+             u_rx.u_rx_chk.checks, u_rx.u_solver.u_solver_sva.checks);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   endtask

@@ -9,6 +9,7 @@
 ../checkers/acf_corrector_chk.sv
 ../checkers/acf_encoder_chk.sv
 ../checkers/acf_regs_chk.sv
+../checkers/acf_rx_chk.sv
 +incdir+.
 acf_tb_if.sv
 acf_tb_pkg.sv
