@@ -10,13 +10,10 @@ module acf_formal_rx #(
     parameter integer ENCODER_EN = 1,
     parameter integer DETECT_EN = 1,
     parameter integer HISTOGRAM_EN = 1,
-    parameter integer FREE_DATA = 1,
-    parameter integer FREE_ERASE = 1,
-    parameter integer DETECT_ONLY = 0,
-    parameter integer FIXED_CODE = 0,
-    parameter integer DENSE = 0,
-    parameter integer TAG_LIMIT = 64,
-    parameter integer INPUT_CYCLES = 256
+    parameter integer CHECK_DATA = 1,
+    parameter integer DETECT_STATUS_RULE = 1,
+    parameter integer INPUT_CYCLES = 0,
+    parameter integer INVARIANTS = 0
 ) (
     clk,
     rx_in_valid,
@@ -25,20 +22,18 @@ module acf_formal_rx #(
     rx_in_erase,
     reg_rx_pend_valid,
     reg_rx_pend_code,
-    tag_word_init
+    tag_pick
 );
 
   `include "acf_defs.vh"
 
-  localparam integer CYCLE_W = 8;
-  localparam integer COUNT_W = 6;
+  localparam integer COUNT_W = 8;
+  localparam integer AGE_W = 8;
+  localparam integer AGE_MAX = (1 << AGE_W) - 1;
   localparam integer F_SAT = NSYN + 1;
   localparam integer STATUS_LAG = 2;
-  localparam integer DETECT_STATUS_LAG = 4;
-
-  // A cut word is known to end only at the cutting SOC, which can come long
-  // after its last beat left, so its status is timed from that SOC instead.
-  localparam integer CUT_STATUS_LAG = 5;
+  localparam integer OLD_DETECT_LAG = 4;
+  localparam integer OLD_CUT_LAG = 5;
 
   input logic clk;
   input logic rx_in_valid;
@@ -47,14 +42,7 @@ module acf_formal_rx #(
   input logic [LANES-1:0] rx_in_erase;
   input logic reg_rx_pend_valid;
   input logic [CODE_W-1:0] reg_rx_pend_code;
-  input logic [COUNT_W-1:0] tag_word_init;
-
-  // Zero data and erasures keep the decoder datapath out of the ordering proof
-  logic [DATA_W-1:0] in_data;
-  logic [LANES-1:0] in_erase;
-
-  assign in_data = (FREE_DATA != 0) ? rx_in_data : '0;
-  assign in_erase = (FREE_ERASE != 0) ? rx_in_erase : '0;
+  input logic tag_pick;
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -73,7 +61,6 @@ module acf_formal_rx #(
   logic [L_W-1:0] rx_sts_symbols;
   logic [BITCNT_W-1:0] rx_sts_bits;
   logic [F_W-1:0] rx_sts_erasures;
-  logic ing_code_take;
 
   acf_rx #(
       .SYM_W(SYM_W),
@@ -91,11 +78,11 @@ module acf_formal_rx #(
       .rst_n(rst_n),
       .rx_in_valid(rx_in_valid),
       .rx_in_soc(rx_in_soc),
-      .rx_in_data(in_data),
-      .rx_in_erase(in_erase),
+      .rx_in_data(rx_in_data),
+      .rx_in_erase(rx_in_erase),
       .reg_rx_pend_valid(reg_rx_pend_valid),
       .reg_rx_pend_code(reg_rx_pend_code),
-      .ing_code_take(ing_code_take),
+      .ing_code_take(),
       .ing_code_active(),
       .ing_ts_now(),
       .ing_stray_s1(),
@@ -112,7 +99,9 @@ module acf_formal_rx #(
       .rx_sts_erasures(rx_sts_erasures)
   );
 
-  // Legal codes only, as the register block checks them
+  // Legal pending codes only. The register block rejects every other code,
+  // so the receive path never sees one. Any legal code may be pending in any
+  // cycle, which covers every order of writes and SOCs.
   logic [N_W-1:0] pend_n;
   logic [T_W-1:0] pend_t;
   logic [T_W-1:0] pend_lim;
@@ -126,24 +115,52 @@ module acf_formal_rx #(
       assume (pend_t >= 1 && pend_t <= T_MAX);
       assume (pend_n <= N_MAX && pend_n > LANES * pend_t);
       assume (pend_lim <= pend_t);
-    end
-    if (FIXED_CODE != 0 && DETECT_ONLY == 0) assume (!reg_rx_pend_valid);
-    if (FIXED_CODE != 0 && DETECT_ONLY != 0) assume (pend_n == N_MAX && pend_t == T_MAX && pend_lim == T_MAX);
-    if (DETECT_ONLY != 0 && rx_in_valid && rx_in_soc) begin
-      assume (reg_rx_pend_valid && reg_rx_pend_code[CD_DET]);
+      assume (DETECT_EN != 0 || !reg_rx_pend_code[CD_DET]);
     end
   end
 
+  // Bounded runs may stop the input after INPUT_CYCLES cycles, so that the
+  // words already in flight can be followed to their status
+  logic [AGE_W-1:0] cycles;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycles <= '0;
+    else if (cycles != AGE_MAX) cycles <= cycles + 1'b1;
+  end
+
+  always @* begin
+    if (INPUT_CYCLES != 0 && cycles >= INPUT_CYCLES) assume (!rx_in_valid);
+  end
+
+  // Field arithmetic of our own, for the codeword check
+  function automatic logic [SYM_W-1:0] mul(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b);
+    logic [SYM_W-1:0] acc = '0;
+    logic [SYM_W-1:0] shifted = a;
+    for (int i = 0; i < SYM_W; i++) begin
+      if (b[i]) acc = acc ^ shifted;
+      shifted = shifted[SYM_W-1] ? (shifted << 1) ^ SYM_W'(FIELD_POLY) : shifted << 1;
+    end
+    return acc;
+  endfunction
+
+  function automatic logic [SYM_W-1:0] alpha_pow(input int e);
+    logic [SYM_W-1:0] acc = 1;
+    for (int i = 0; i < e % GF_ORDER; i++) acc = mul(acc, SYM_W'(2));
+    return acc;
+  endfunction
+
   // Port framing, modelled from the interface specification
-  logic [CYCLE_W-1:0] now;
   logic [CODE_W-1:0] act_code;
   logic in_open;
   logic [BEAT_W-1:0] in_count;
   logic [N_W-1:0] in_n;
   logic [T_W-1:0] in_t;
+  logic [T_W-1:0] in_lim;
   logic in_detect;
   logic [F_W-1:0] in_f;
+  logic [BEAT_W-1:0] last_k;
   logic [COUNT_W-1:0] in_socs;
+  logic in_seen;
 
   logic in_soc;
   logic in_cont;
@@ -152,11 +169,13 @@ module acf_formal_rx #(
   logic [CODE_W-1:0] soc_code;
   logic [N_W-1:0] cur_n;
   logic [T_W-1:0] cur_t;
+  logic [T_W-1:0] cur_lim;
   logic cur_detect;
   logic [BEAT_W-1:0] cur_beats;
   logic [BEAT_W-1:0] beat_index;
   logic beat_last;
   logic [LANES-1:0] beat_keep;
+  logic [LANES-1:0] beat_erase;
   logic [F_W+LANES-1:0] beat_f;
   logic [F_W-1:0] word_f;
 
@@ -167,22 +186,23 @@ module acf_formal_rx #(
   assign in_cut = in_soc && in_open;
   assign cur_n = in_soc ? soc_code[CD_N+:N_W] : in_n;
   assign cur_t = in_soc ? soc_code[CD_T+:T_W] : in_t;
+  assign cur_lim = in_soc ? soc_code[CD_LIM+:T_W] : in_lim;
   assign cur_detect = in_soc ? (DETECT_EN != 0) && soc_code[CD_DET] : in_detect;
   assign cur_beats = BEAT_W'((cur_n + LANES - 1) / LANES);
   assign beat_index = in_soc ? '0 : in_count;
-  assign beat_last = in_accept && beat_index + 1 == cur_beats;
+  assign beat_last = in_accept && beat_index + 1'b1 == cur_beats;
 
   always @* begin
     for (int lane = 0; lane < LANES; lane++) begin
       beat_keep[lane] = !beat_last || LANES * beat_index + lane < cur_n;
     end
-    beat_f = (in_soc ? '0 : in_f) + ((ERASURE_EN != 0) ? $countones(in_erase & beat_keep) : 0);
+    beat_erase = (ERASURE_EN != 0) ? rx_in_erase & beat_keep : '0;
+    beat_f = (in_soc ? '0 : in_f) + $countones(beat_erase);
     word_f = (beat_f > F_SAT) ? F_W'(F_SAT) : F_W'(beat_f);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now <= '0;
       act_code <= '0;
       act_code[CD_N+:N_W] <= N_MAX;
       act_code[CD_T+:T_W] <= T_MAX;
@@ -191,66 +211,88 @@ module acf_formal_rx #(
       in_count <= '0;
       in_n <= '0;
       in_t <= '0;
+      in_lim <= '0;
       in_detect <= 1'b0;
       in_f <= '0;
+      last_k <= '0;
       in_socs <= '0;
+      in_seen <= 1'b0;
     end else begin
-      now <= now + 1'b1;
       if (in_soc && reg_rx_pend_valid) act_code <= reg_rx_pend_code;
       if (in_soc) in_socs <= in_socs + 1'b1;
+      if (in_soc) in_seen <= 1'b1;
+      if (beat_last) last_k <= cur_beats;
       if (in_accept) begin
         in_open <= !beat_last;
         in_count <= beat_index + 1'b1;
         in_n <= cur_n;
         in_t <= cur_t;
+        in_lim <= cur_lim;
         in_detect <= cur_detect;
         in_f <= word_f;
       end
     end
   end
 
-  // Traffic limits: the followed word, the cycles with input, no gap inside
-  // a word and no stray beat
-  always @* begin
-    assume (tag_word_init < TAG_LIMIT);
-    assume (now < INPUT_CYCLES || !rx_in_valid);
-    if (DENSE != 0 && rst_n) begin
-      assume (!in_open || rx_in_valid);
-      assume (in_open || !rx_in_valid || rx_in_soc);
+  // Output side counts. Output beats and statuses are matched to input words
+  // by counting SOCs, so a lost, extra or reordered word shows up as a wrong
+  // beat, field or cycle for some followed word.
+  logic [COUNT_W-1:0] out_words;
+  logic [BEAT_W-1:0] out_count;
+  logic [COUNT_W-1:0] sts_words;
+  logic out_last_valid;
+  logic out_any;
+  logic [COUNT_W-1:0] out_word;
+  logic [BEAT_W-1:0] out_index;
+
+  assign out_word = rx_out_soc ? out_words : out_words - 1'b1;
+  assign out_index = rx_out_soc ? '0 : out_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_words <= '0;
+      out_count <= '0;
+      sts_words <= '0;
+      out_last_valid <= 1'b0;
+      out_any <= 1'b0;
+    end else begin
+      out_last_valid <= rx_out_valid;
+      if (rx_out_valid) out_any <= 1'b1;
+      if (rx_out_valid) begin
+        out_words <= out_words + rx_out_soc;
+        out_count <= out_index + 1'b1;
+      end
+      if (rx_sts_valid) sts_words <= sts_words + 1'b1;
     end
   end
 
-  // The followed word, picked freely and numbered by its SOC
-  logic [COUNT_W-1:0] tag_word;
+  // The followed word: any SOC while none is followed
+  logic tag_soc;
   logic tag_started;
   logic tag_done;
   logic tag_cut;
   logic tag_detect;
   logic tag_iter;
+  logic [COUNT_W-1:0] tag_word;
+  logic [N_W-1:0] tag_n;
   logic [T_W-1:0] tag_t;
+  logic [T_W-1:0] tag_lim;
   logic [F_W-1:0] tag_f;
   logic [BEAT_W-1:0] tag_k;
   logic [BEAT_W-1:0] tag_recv;
-  logic [CYCLE_W-1:0] tag_start;
-  logic [CYCLE_W-1:0] tag_end;
-  logic [CYCLE_W-1:0] tag_arrival[0:B_MAX-1];
+  logic [BEAT_W-1:0] tag_prev_k;
+  logic tag_first;
+  logic [AGE_W-1:0] tag_since_v;
+  logic [AGE_W-1:0] tag_since_cut;
+  logic [AGE_W-1:0] tag_age[0:B_MAX-1];
   logic [DATA_W-1:0] tag_data[0:B_MAX-1];
+  logic [LANES-1:0] tag_erase[0:B_MAX-1];
   logic tag_open;
-  logic tag_soc;
+  logic tag_beat;
 
-  assign tag_soc = in_soc && in_socs == tag_word;
+  assign tag_soc = in_soc && tag_pick && !tag_started;
   assign tag_open = tag_started && !tag_done;
-
-  always @(posedge clk) begin
-    if (!rst_n) tag_word <= tag_word_init;
-  end
-
-  always @(posedge clk) begin
-    if (tag_soc || in_cont && tag_open) begin
-      tag_arrival[beat_index] <= now;
-      tag_data[beat_index] <= in_data;
-    end
-  end
+  assign tag_beat = tag_soc || in_cont && tag_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,116 +301,519 @@ module acf_formal_rx #(
       tag_cut <= 1'b0;
       tag_detect <= 1'b0;
       tag_iter <= 1'b0;
+      tag_word <= '0;
+      tag_n <= '0;
       tag_t <= '0;
+      tag_lim <= '0;
       tag_f <= '0;
       tag_k <= '0;
       tag_recv <= '0;
-      tag_start <= '0;
-      tag_end <= '0;
-    end else if (in_cut && tag_open) begin
-      tag_done <= 1'b1;
-      tag_cut <= 1'b1;
-      tag_k <= in_count;
-      tag_start <= now - in_count;
-      tag_end <= now - 1'b1;
-    end else if (tag_soc || in_cont && tag_open) begin
-      tag_started <= 1'b1;
-      tag_recv <= beat_index + 1'b1;
-      tag_f <= word_f;
-      if (tag_soc) begin
-        tag_detect <= cur_detect;
-        tag_t <= cur_t;
+      tag_prev_k <= '0;
+      tag_first <= 1'b0;
+      tag_since_v <= '0;
+      tag_since_cut <= '0;
+      for (int beat = 0; beat < B_MAX; beat++) tag_age[beat] <= '0;
+    end else begin
+      for (int beat = 0; beat < B_MAX; beat++) begin
+        if (tag_age[beat] != AGE_MAX) tag_age[beat] <= tag_age[beat] + 1'b1;
       end
-      if (beat_last) begin
+      if (tag_since_v != AGE_MAX) tag_since_v <= tag_since_v + 1'b1;
+      if (tag_since_cut != AGE_MAX) tag_since_cut <= tag_since_cut + 1'b1;
+      if (in_cut && tag_open) begin
         tag_done <= 1'b1;
-        tag_iter <= !cur_detect && word_f <= 2 * cur_t;
-        tag_k <= cur_beats;
-        tag_start <= now + 1'b1 - cur_beats;
-        tag_end <= now;
+        tag_cut <= 1'b1;
+        tag_k <= in_count;
+        tag_since_v <= AGE_W'(in_count) + 1'b1;
+        tag_since_cut <= 1;
+      end else if (tag_beat) begin
+        tag_started <= 1'b1;
+        tag_recv <= beat_index + 1'b1;
+        tag_f <= word_f;
+        tag_age[beat_index] <= 1;
+        if (tag_soc) begin
+          tag_word <= in_socs;
+          tag_prev_k <= in_open ? in_count : last_k;
+          tag_first <= !in_seen;
+          tag_detect <= cur_detect;
+          tag_n <= cur_n;
+          tag_t <= cur_t;
+          tag_lim <= cur_lim;
+        end
+        if (beat_last) begin
+          tag_done <= 1'b1;
+          tag_iter <= !cur_detect && word_f <= 2 * cur_t;
+          tag_k <= cur_beats;
+          tag_since_v <= AGE_W'(cur_beats);
+        end
       end
     end
   end
 
-  // Output side
-  logic [COUNT_W-1:0] out_words;
-  logic [BEAT_W-1:0] out_count;
-  logic [COUNT_W-1:0] sts_words;
-  logic [CYCLE_W-1:0] out_last_cycle;
-  logic out_any;
-  logic [COUNT_W-1:0] out_word;
-  logic [BEAT_W-1:0] out_index;
+  always @(posedge clk) begin
+    if (tag_beat) begin
+      tag_data[beat_index] <= rx_in_data;
+      tag_erase[beat_index] <= beat_erase;
+    end
+  end
+
+  // The followed word at the output
   logic out_tag;
   logic sts_tag;
-  logic [CYCLE_W-1:0] tag_bypass_due;
+  logic [BEAT_W-1:0] tag_out_count;
+  logic [BEAT_W-1:0] tag_out_next;
+  logic tag_out_all;
+  logic tag_out_all_now;
+  logic tag_sts_seen;
+  logic tag_prev_sts;
+  logic tag_prev_out;
+  logic tag_poison;
+  logic [AGE_W-1:0] tag_since_last;
   logic tag_pass;
-  logic tag_out_seen;
-  logic [CYCLE_W-1:0] tag_out_last;
+  logic [AGE_W-1:0] head_age;
 
-  assign out_word = rx_out_soc ? out_words : out_words - 1'b1;
-  assign out_index = rx_out_soc ? '0 : out_count;
-  assign out_tag = rx_out_valid && out_word == tag_word;
-  assign sts_tag = rx_sts_valid && sts_words == tag_word;
-  assign tag_pass = tag_detect || tag_done && (tag_cut || !tag_iter);
+  // Counts wrap, so the followed word is let go after its status
+  assign out_tag = rx_out_valid && tag_started && !tag_sts_seen && out_word == tag_word;
+  assign sts_tag = rx_sts_valid && tag_started && !tag_sts_seen && sts_words == tag_word;
+  assign tag_out_next = tag_out_count + out_tag;
+  assign tag_out_all_now = tag_done && tag_out_next == tag_k;
+  assign tag_pass = tag_done && (tag_cut || !tag_iter);
+  assign head_age = tag_age[tag_out_count];
 
-  always @* begin
-    tag_bypass_due = tag_arrival[out_index] + D_BYPASS;
-    if (out_any && out_last_cycle + 1'b1 > tag_bypass_due) tag_bypass_due = out_last_cycle + 1'b1;
-  end
+  // Statuses and beats of the earlier words, up to the cycle before
+  assign tag_prev_sts = sts_words == tag_word;
+  assign tag_prev_out = tag_first || out_words == tag_word && out_count == tag_prev_k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_words <= '0;
-      out_count <= '0;
-      sts_words <= '0;
-      out_last_cycle <= '0;
-      out_any <= 1'b0;
-      tag_out_seen <= 1'b0;
-      tag_out_last <= '0;
+      tag_out_count <= '0;
+      tag_out_all <= 1'b0;
+      tag_sts_seen <= 1'b0;
+      tag_poison <= 1'b0;
+      tag_since_last <= '0;
     end else begin
+      if (tag_since_last != AGE_MAX) tag_since_last <= tag_since_last + 1'b1;
       if (out_tag) begin
-        tag_out_seen <= 1'b1;
-        tag_out_last <= now;
+        tag_out_count <= tag_out_next;
+        if (out_index == '0) tag_poison <= rx_out_poison;
       end
-      if (rx_out_valid) begin
-        out_words <= out_words + rx_out_soc;
-        out_count <= out_index + 1'b1;
-        out_last_cycle <= now;
-        out_any <= 1'b1;
+      if (tag_out_all_now && !tag_out_all) begin
+        tag_out_all <= 1'b1;
+        tag_since_last <= 1;
       end
-      if (rx_sts_valid) sts_words <= sts_words + 1'b1;
+      if (sts_tag) tag_sts_seen <= 1'b1;
     end
   end
 
-  // Every output beat and status is matched to its input word below, for
-  // whichever word the solver picks, so no global count is compared here.
+  // Words, beats and statuses only for words that came in
   always @* begin
     if (rst_n) begin
-      assert (!rx_out_valid || rx_out_soc || out_words != '0);
-      assert (!sts_tag || tag_out_seen);
+      assert (!rx_out_valid || rx_out_soc || out_any);
+      assert (!(rx_out_valid && rx_out_soc) || out_words != in_socs);
+      assert (!rx_sts_valid || sts_words != in_socs);
     end
   end
 
-  // The followed word leaves once, whole, in its place and on time
+  // The followed word leaves once, whole and in its place
   always @* begin
     if (rst_n) begin
-      assert (!out_tag || tag_started && out_index < tag_recv);
+      assert (!out_tag || out_index == tag_out_count);
+      assert (!out_tag || out_index < tag_recv);
       assert (!(out_tag && !tag_detect) || tag_done);
-      assert (!(rx_out_valid && rx_out_soc && out_word == tag_word + 1'b1) || out_count == tag_k);
-      assert (!sts_tag || tag_done);
-      assert (!sts_tag || out_words - 1'b1 != tag_word || out_count == tag_k);
-      assert (!(out_tag && !tag_detect) || now == tag_start + LATENCY + out_index);
-      assert (!(out_tag && tag_detect) || now == tag_bypass_due);
-      assert (!(out_tag && tag_pass) || rx_out_data == tag_data[out_index]);
-      assert (!(out_tag && tag_pass) || rx_out_poison == !tag_detect);
-      assert (!(sts_tag && !tag_detect) || now == tag_start + LATENCY + tag_k - 1 + STATUS_LAG);
-      assert (!(sts_tag && tag_detect) || tag_out_seen && (now <= tag_out_last + DETECT_STATUS_LAG ||
-          tag_cut && now <= tag_end + 1 + CUT_STATUS_LAG));
-      assert (!sts_tag || rx_sts_cut == tag_cut && rx_sts_detect == tag_detect);
-      assert (!sts_tag || rx_sts_erasures == tag_f);
-      assert (!(sts_tag && tag_pass && !tag_detect) || rx_sts_uncorr && rx_sts_symbols == '0 && rx_sts_bits == '0);
-      assert (!(tag_done && !tag_detect) || now <= tag_start + LATENCY + tag_k - 1 + STATUS_LAG || sts_words > tag_word);
-      assert (!(tag_done && tag_detect) || now <= tag_end + LATENCY + DETECT_STATUS_LAG || sts_words > tag_word);
+      assert (!(rx_out_valid && rx_out_soc && out_words == tag_word + 1'b1 && tag_started && !tag_sts_seen) ||
+          tag_out_all);
+      assert (!sts_tag || tag_out_all_now);
     end
   end
+
+  // Correct mode: beat b at V + LATENCY + b with no gap, status 2 cycles later
+  always @* begin
+    if (rst_n && tag_started && !tag_detect && !tag_sts_seen) begin
+      assert (!out_tag || tag_since_v == LATENCY + out_index);
+      assert (!(tag_done && tag_since_v >= LATENCY && tag_since_v < LATENCY + tag_k) || out_tag);
+      assert (!sts_tag || tag_since_v == LATENCY + tag_k + 1);
+      assert (!(tag_done && tag_since_v == LATENCY + tag_k + 1) || sts_tag);
+    end
+  end
+
+  // Detect-only mode: beat b at max(a_b + D_BYPASS, o_prev + 1)
+  always @* begin
+    if (rst_n && tag_started && tag_detect && !tag_sts_seen) begin
+      assert (!out_tag || head_age >= D_BYPASS);
+      assert (!out_tag || head_age == D_BYPASS || out_last_valid);
+      assert (!(tag_out_count < tag_recv && head_age >= D_BYPASS &&
+          (tag_out_count != '0 || tag_prev_out)) || out_tag);
+    end
+  end
+
+  // Detect-only status. The rule to prove is max(l, s_prev + 1), and for a
+  // cut word max(c + D_BYPASS, l, s_prev + 1). The earlier rule is
+  // l + 4, or c + 5 for a cut word.
+  always @* begin
+    if (rst_n && tag_started && tag_detect && !tag_sts_seen) begin
+      if (DETECT_STATUS_RULE != 0) begin
+        assert (!(tag_out_all_now && tag_prev_sts && (!tag_cut || tag_since_cut >= D_BYPASS)) || sts_tag);
+      end else begin
+        assert (!(tag_out_all && tag_since_last >= OLD_DETECT_LAG &&
+            (!tag_cut || tag_since_cut >= OLD_CUT_LAG)) || sts_tag);
+      end
+    end
+  end
+
+  // Status kind
+  always @* begin
+    if (rst_n) begin
+      assert (!sts_tag || rx_sts_cut == tag_cut && rx_sts_detect == tag_detect);
+    end
+  end
+
+  // Data: passed words leave bit-exact, and a correct-mode word is either
+  // poisoned and bit-exact on every beat or leaves as a codeword within the
+  // radius of what came in
+  generate
+    if (CHECK_DATA != 0) begin : g_data
+      logic [SYM_W-1:0] in_syn[0:NSYN-1];
+      logic [SYM_W-1:0] out_syn[0:NSYN-1];
+      logic [SYM_W-1:0] in_syn_next[0:NSYN-1];
+      logic [SYM_W-1:0] out_syn_next[0:NSYN-1];
+      logic [DATA_W-1:0] in_beat;
+      logic [LANES-1:0] out_keep;
+      logic [LANES-1:0] changed;
+      logic [L_W+LANES-1:0] symbols;
+      logic [BITCNT_W+DATA_W-1:0] bits;
+      logic [L_W+LANES-1:0] changed_kept;
+      logic [L_W+LANES-1:0] symbols_next;
+      logic [BITCNT_W+DATA_W-1:0] bits_next;
+      logic [L_W+LANES-1:0] changed_kept_next;
+      logic in_zero;
+      logic out_zero;
+      logic status_in_zero;
+
+      assign in_beat = tag_data[out_index];
+
+      always @* begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          out_keep[lane] = LANES * out_index + lane < tag_n;
+          changed[lane] = rx_out_data[lane*SYM_W+:SYM_W] != in_beat[lane*SYM_W+:SYM_W];
+        end
+        symbols_next = (out_index == '0 ? '0 : symbols) + $countones(changed);
+        bits_next = (out_index == '0 ? '0 : bits) + $countones(rx_out_data ^ in_beat);
+        changed_kept_next = (out_index == '0 ? '0 : changed_kept) +
+            $countones(changed & ~tag_erase[out_index]);
+        for (int j = 0; j < NSYN; j++) begin
+          in_syn_next[j] = out_index == '0 ? '0 : in_syn[j];
+          out_syn_next[j] = out_index == '0 ? '0 : out_syn[j];
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (out_keep[lane]) begin
+              in_syn_next[j] = mul(in_syn_next[j], alpha_pow(FCR + j)) ^ in_beat[lane*SYM_W+:SYM_W];
+              out_syn_next[j] = mul(out_syn_next[j], alpha_pow(FCR + j)) ^ rx_out_data[lane*SYM_W+:SYM_W];
+            end
+          end
+        end
+        in_zero = 1'b1;
+        out_zero = 1'b1;
+        for (int j = 0; j < NSYN; j++) begin
+          if (j < 2 * tag_t && in_syn_next[j] != '0) in_zero = 1'b0;
+          if (j < 2 * tag_t && out_syn_next[j] != '0) out_zero = 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (out_tag) begin
+          in_syn <= in_syn_next;
+          out_syn <= out_syn_next;
+          symbols <= symbols_next;
+          bits <= bits_next;
+          changed_kept <= changed_kept_next;
+        end
+      end
+
+      // Facts about the whole word, kept from its last output beat
+      logic word_in_zero;
+      logic [L_W+LANES-1:0] word_symbols;
+      logic [BITCNT_W+DATA_W-1:0] word_bits;
+
+      always @(posedge clk) begin
+        if (out_tag && tag_out_all_now) begin
+          word_in_zero <= in_zero;
+          word_symbols <= symbols_next;
+          word_bits <= bits_next;
+        end
+      end
+
+      assign status_in_zero = (out_tag && tag_out_all_now) ? in_zero : word_in_zero;
+
+      always @* begin
+        if (rst_n) begin
+          assert (!(out_tag && (tag_detect || tag_pass || rx_out_poison)) || rx_out_data == in_beat);
+          assert (!(out_tag && (tag_detect || tag_pass)) || rx_out_poison == !tag_detect);
+          assert (!(out_tag && out_index != '0) || rx_out_poison == tag_poison);
+          assert (!(out_tag && !rx_out_poison) || (rx_out_data & ~out_keep_mask(out_keep)) ==
+              (in_beat & ~out_keep_mask(out_keep)));
+          assert (!sts_tag || rx_sts_erasures == tag_f);
+          assert (!(sts_tag && tag_pass && !tag_detect) || rx_sts_uncorr && rx_sts_symbols == '0 && rx_sts_bits == '0);
+          assert (!(sts_tag && !tag_detect) || rx_sts_uncorr == tag_poison);
+          assert (!(sts_tag && !tag_detect && !tag_poison) ||
+              rx_sts_symbols == word_symbols && rx_sts_bits == word_bits);
+        end
+      end
+
+      // The algebra: a corrected word is a codeword within the radius, and a
+      // detect-only verdict matches the syndromes. These take the solver
+      // through the whole decoder, so they are a task of their own.
+      always @* begin
+        if (rst_n && CHECK_DATA > 1) begin
+          assert (!(out_tag && tag_out_all_now && !tag_detect && !rx_out_poison) ||
+              out_zero && 2 * changed_kept_next + tag_f <= 2 * tag_lim);
+          assert (!(sts_tag && tag_detect) || rx_sts_uncorr == (tag_cut || !status_in_zero));
+        end
+      end
+
+      function automatic logic [DATA_W-1:0] out_keep_mask(input logic [LANES-1:0] keep);
+        for (int lane = 0; lane < LANES; lane++) out_keep_mask[lane*SYM_W+:SYM_W] = {SYM_W{keep[lane]}};
+      endfunction
+    end
+  endgenerate
+
+  // Invariants for the induction proof. They tie the port model above to the
+  // ingress, the record pipeline and the corrector's rows and word schedule.
+  generate
+    if (INVARIANTS != 0) begin : g_inv
+      localparam integer DUE_OFFSET = LATENCY - READ_LEAD;
+      localparam integer OCC_MAX = LATENCY + 3 * B_MAX;
+      localparam integer HALF_TS = 1 << (TS_W - 1);
+
+      function automatic logic [BEAT_W-1:0] beats_of(input logic [N_W-1:0] n);
+        return BEAT_W'((n + LANES - 1) / LANES);
+      endfunction
+
+      function automatic logic [LANE_W-1:0] pad_of(input logic [N_W-1:0] n);
+        return LANE_W'(LANES * beats_of(n) - n);
+      endfunction
+
+      function automatic logic code_ok(input logic [CODE_W-1:0] code);
+        return code[CD_T+:T_W] >= 1 && code[CD_T+:T_W] <= T_MAX && code[CD_N+:N_W] <= N_MAX &&
+            code[CD_N+:N_W] > LANES * code[CD_T+:T_W] && code[CD_LIM+:T_W] <= code[CD_T+:T_W] &&
+            (DETECT_EN != 0 || !code[CD_DET]);
+      endfunction
+
+      function automatic logic shape_ok(input logic [CODE_W-1:0] code, input logic [BEAT_W-1:0] beats,
+                                        input logic [LANE_W-1:0] pad, input logic [LANES-1:0] keep);
+        return code_ok(code) && beats == beats_of(code[CD_N+:N_W]) && pad == pad_of(code[CD_N+:N_W]) &&
+            keep == {LANES{1'b1}} >> pad;
+      endfunction
+
+      // A word-end record, well formed and aged as its stage requires
+      function automatic logic desc_ok(input logic [WD_W-1:0] desc, input logic [TS_W-1:0] age);
+        logic [BEAT_W-1:0] k = desc[WD_K+:BEAT_W];
+        logic [BEAT_W-1:0] b = desc[WD_B+:BEAT_W];
+        logic [N_W-1:0] n = desc[WD_N+:N_W];
+        logic cut = desc[WD_CUT];
+        logic [CODE_W-1:0] code = '0;
+        code[CD_N+:N_W] = n;
+        code[CD_T+:T_W] = desc[WD_T+:T_W];
+        code[CD_LIM+:T_W] = desc[WD_LIM+:T_W];
+        code[CD_DET] = desc[WD_DET];
+        return code_ok(code) && b == beats_of(n) && desc[WD_PAD+:LANE_W] == pad_of(n) && k >= 1 &&
+            (cut ? k < b : k == b) && age == TS_W'(k - 1 + cut);
+      endfunction
+
+      // Ingress
+      wire [TS_W-1:0] ts = u_rx.u_ingress.ing_ts_q;
+      wire ig_acc = u_rx.u_ingress.ing_acc_s1;
+      wire ig_soc = u_rx.u_ingress.ing_soc_s1;
+      wire ig_rec = u_rx.u_ingress.rec_valid;
+      wire ig_open = u_rx.u_ingress.ing_open_q;
+      wire [BEAT_W-1:0] ig_count = u_rx.u_ingress.ing_count_q;
+      wire [ROW_W-1:0] ig_row = u_rx.u_ingress.ing_row_q;
+      wire [ROW_W-1:0] ig_word_row = u_rx.u_ingress.word_row_q;
+      wire [SEQ_W-1:0] ig_seq = u_rx.u_ingress.ing_seq_q;
+      wire [CODE_W-1:0] ig_word_code = u_rx.u_ingress.word_code_q;
+      wire ig_open_next = ig_acc ? !u_rx.u_ingress.ing_last_s1 : ig_open;
+      wire [BEAT_W-1:0] ig_count_next = ig_acc ? u_rx.u_ingress.ing_next_s1 : ig_count;
+      wire [CODE_W-1:0] ig_code_next = ig_soc ? u_rx.u_ingress.act_code_q : ig_word_code;
+
+      always @* begin
+        if (rst_n) begin
+          assert (shape_ok(u_rx.u_ingress.act_code_q, u_rx.u_ingress.act_beats_q, u_rx.u_ingress.act_pad_q,
+                           u_rx.u_ingress.act_keep_q));
+          assert (shape_ok(ig_word_code, u_rx.u_ingress.word_beats_q, u_rx.u_ingress.word_pad_q,
+                           u_rx.u_ingress.word_keep_q));
+          assert (act_code == u_rx.u_ingress.act_code_q);
+          assert (!u_rx.u_ingress.in_valid_s1 || u_rx.u_ingress.in_ts_s1 == ts - 1'b1);
+          assert (!ig_open || u_rx.u_ingress.ing_seen_q && ig_count >= 1 &&
+              ig_count < u_rx.u_ingress.word_beats_q && ig_row - ig_word_row == ROW_W'(ig_count) &&
+              u_rx.u_ingress.ing_final_q == (ig_count + 1'b1 == u_rx.u_ingress.word_beats_q));
+          assert (in_seen == (u_rx.u_ingress.ing_seen_q || ig_soc));
+          assert (in_open == ig_open_next);
+          assert (!in_open || in_count == ig_count_next && in_n == ig_code_next[CD_N+:N_W] &&
+              in_t == ig_code_next[CD_T+:T_W] && in_lim == ig_code_next[CD_LIM+:T_W] &&
+              in_detect == ((DETECT_EN != 0) && ig_code_next[CD_DET]));
+          assert (in_socs[SEQ_W-1:0] == ig_seq + ig_rec + in_open);
+        end
+      end
+
+      // Record pipeline, youngest first
+      wire wend_v = u_rx.u_ingress.wend_valid_s2;
+      wire syn1_v = u_rx.u_syndrome.syn_valid_s1;
+      wire syn2_v = u_rx.u_syndrome.syn_valid_s2;
+      wire [WD_W-1:0] wend_d = u_rx.u_ingress.wend_desc_s2;
+      wire [WD_W-1:0] syn1_d = u_rx.u_syndrome.syn_desc_s1;
+      wire [WD_W-1:0] syn2_d = u_rx.u_syndrome.syn_desc_s2;
+      wire [SEQ_W-1:0] rec_next = ig_seq - wend_v - syn1_v - syn2_v;
+      wire [ROW_W-1:0] front = ig_open ? ig_word_row : ig_row;
+      wire [ROW_W-1:0] wend_start = wend_d[WD_ROW+:ROW_W];
+      wire [ROW_W-1:0] syn1_start = syn1_d[WD_ROW+:ROW_W];
+      wire [ROW_W-1:0] syn2_start = syn2_d[WD_ROW+:ROW_W];
+      wire [ROW_W-1:0] end1 = wend_v ? wend_start : front;
+      wire [ROW_W-1:0] end2 = syn1_v ? syn1_start : end1;
+      wire [ROW_W-1:0] end3 = syn2_v ? syn2_start : end2;
+
+      always @* begin
+        if (rst_n) begin
+          assert (!wend_v || wend_d[WD_SEQ+:SEQ_W] == ig_seq - 1'b1);
+          assert (!syn1_v || syn1_d[WD_SEQ+:SEQ_W] == ig_seq - 1'b1 - wend_v);
+          assert (!syn2_v || syn2_d[WD_SEQ+:SEQ_W] == ig_seq - 1'b1 - wend_v - syn1_v);
+          assert (!wend_v || desc_ok(wend_d, ts - wend_d[WD_VTS+:TS_W] - 2'd2));
+          assert (!syn1_v || desc_ok(syn1_d, ts - syn1_d[WD_VTS+:TS_W] - 2'd3));
+          assert (!syn2_v || desc_ok(syn2_d, ts - syn2_d[WD_VTS+:TS_W] - 3'd4));
+          assert (!wend_v || wend_start + wend_d[WD_K+:BEAT_W] == front);
+          assert (!syn1_v || syn1_start + syn1_d[WD_K+:BEAT_W] == end1);
+          assert (!syn2_v || syn2_start + syn2_d[WD_K+:BEAT_W] == end2);
+        end
+      end
+
+      // Corrector rows and schedule
+      wire [ROW_W-1:0] rd_ptr = u_rx.u_corrector.rd_ptr;
+      wire [SEQ_W-1:0] rd_seq = u_rx.u_corrector.rd_seq;
+      wire [SEQ_W-1:0] sts_seq = u_rx.u_corrector.sts_seq;
+      wire [ROW_W-1:0] occ = ig_row - rd_ptr;
+      wire [SEQ_W-1:0] held = rec_next - sts_seq;
+      wire [ROWS-1:0] full = u_rx.u_corrector.row_full;
+      wire [ROWS-1:0] first = u_rx.u_corrector.row_first;
+      wire [ROWS-1:0] detect = u_rx.u_corrector.row_detect;
+
+      always @* begin
+        if (rst_n) begin
+          assert (occ <= OCC_MAX);
+          assert (held <= OCC_MAX);
+          assert (u_rx.u_corrector.out_ptr == rd_ptr - u_rx.u_corrector.s1_valid);
+          assert (rd_seq == out_words[SEQ_W-1:0] + (u_rx.u_corrector.s1_valid && u_rx.u_corrector.s1_first) +
+              (rx_out_valid && rx_out_soc));
+        end
+      end
+
+      genvar row;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        localparam [ROW_W-1:0] ROW = row;
+        localparam [ROW_W-1:0] NEXT = row + 1;
+        wire [TS_W-1:0] age = ts - u_rx.u_corrector.row_ts[row];
+        wire [TS_W-1:0] next_age = ts - u_rx.u_corrector.row_ts[NEXT];
+
+        always @* begin
+          if (rst_n) begin
+            assert (full[row] == (ROW_W'(ROW - rd_ptr) < occ));
+            assert (!(full[row] && detect[row]) || age >= 2 && age <= LATENCY - 2);
+            assert (!(full[row] && full[NEXT] && NEXT != rd_ptr && detect[row] && detect[NEXT]) || next_age < age);
+          end
+        end
+      end
+
+      // Every word the design knows, from the status walker to the open
+      // word, seen through whichever record holds it: the schedule, one of
+      // the three pipeline stages, or the ingress for the open word
+      wire [SEQ_W-1:0] known_end = ig_seq + ig_open;
+      wire [SEQ_W-1:0] known_count = known_end - sts_seq;
+      wire [BEAT_W-1:0] view_k[0:WORDS-1];
+      wire [ROW_W-1:0] view_stop[0:WORDS-1];
+      wire view_detect[0:WORDS-1];
+      wire view_timed[0:WORDS-1];
+      wire [TS_W-1:0] view_lead[0:WORDS-1];
+
+      always @* begin
+        if (rst_n) begin
+          assert (known_count <= OCC_MAX);
+          assert (SEQ_W'(rd_seq - sts_seq) <= known_count);
+          assert (known_count != '0 || rd_ptr == ig_row);
+          assert (!u_rx.u_corrector.rd_burst || u_rx.u_corrector.rd_burst_seq == rd_seq - 1'b1);
+          assert (!u_rx.u_corrector.rd_burst || full[rd_ptr] && !first[rd_ptr] && !detect[rd_ptr]);
+          assert (!(full[rd_ptr] && !first[rd_ptr] && !detect[rd_ptr]) || u_rx.u_corrector.rd_burst);
+        end
+      end
+
+      genvar seq;
+      for (seq = 0; seq < WORDS; seq = seq + 1) begin : g_seq
+        localparam [SEQ_W-1:0] SEQ = seq;
+        localparam integer PREV = (seq + WORDS - 1) % WORDS;
+        localparam integer NEXT = (seq + 1) % WORDS;
+        wire in_sched = u_rx.u_corrector.sched_valid[seq];
+        wire in_syn2 = syn2_v && syn2_d[WD_SEQ+:SEQ_W] == SEQ;
+        wire in_syn1 = syn1_v && syn1_d[WD_SEQ+:SEQ_W] == SEQ;
+        wire in_wend = wend_v && wend_d[WD_SEQ+:SEQ_W] == SEQ;
+        wire in_open = ig_open && ig_seq == SEQ;
+        wire [WD_W-1:0] desc = in_syn2 ? syn2_d : in_syn1 ? syn1_d : wend_d;
+        wire known = SEQ_W'(SEQ - sts_seq) < known_count;
+        wire unread = SEQ_W'(SEQ - rd_seq) < SEQ_W'(known_end - rd_seq);
+        wire [BEAT_W-1:0] k = view_k[seq];
+        wire [ROW_W-1:0] stop = view_stop[seq];
+        wire [ROW_W-1:0] start = stop - k;
+        wire [TS_W-1:0] lead = view_lead[seq];
+        wire [ROW_W-1:0] prev_row = start - 1'b1;
+        wire prev_full = full[prev_row] && start != rd_ptr;
+        wire [TS_W-1:0] prev_age = ts - u_rx.u_corrector.row_ts[prev_row];
+        wire [TS_W-1:0] start_age = ts - u_rx.u_corrector.row_ts[start];
+        wire stop_full = full[stop] && stop != ig_row;
+        wire [TS_W-1:0] stop_age = ts - u_rx.u_corrector.row_ts[stop];
+        wire [ROW_W-1:0] done_rows = rd_ptr - start;
+        wire burst = u_rx.u_corrector.rd_burst && u_rx.u_corrector.rd_burst_seq == SEQ;
+
+        assign view_k[seq] = in_sched ? u_rx.u_corrector.sched_k[seq] : in_open ? ig_count : desc[WD_K+:BEAT_W];
+        assign view_stop[seq] = in_sched ? u_rx.u_corrector.sched_end[seq] : in_open ? ig_row :
+            desc[WD_ROW+:ROW_W] + desc[WD_K+:BEAT_W];
+        assign view_detect[seq] = (DETECT_EN != 0) && (in_sched ? u_rx.u_corrector.sched_detect[seq] :
+            in_open ? ig_word_code[CD_DET] : desc[WD_DET]);
+        assign view_timed[seq] = !in_open;
+        assign view_lead[seq] = (in_sched ? u_rx.u_corrector.sched_due[seq] : desc[WD_VTS+:TS_W] + DUE_OFFSET[TS_W-1:0]) - ts;
+
+        always @* begin
+          if (rst_n) begin
+            assert (in_sched == (SEQ_W'(SEQ - sts_seq) < SEQ_W'(rec_next - sts_seq)));
+            if (known) begin
+              assert (k >= 1 && k <= B_MAX);
+              assert (in_sched || in_syn2 || in_syn1 || in_wend || in_open);
+              assert (SEQ + 1'b1 == known_end ? stop == ig_row : stop == view_stop[NEXT] - view_k[NEXT]);
+              assert (full[start] == unread);
+              for (int beat = 0; beat < B_MAX; beat++) begin
+                if (beat < k && full[ROW_W'(start+beat)]) begin
+                  assert (first[ROW_W'(start+beat)] == (beat == 0));
+                  assert (detect[ROW_W'(start+beat)] == view_detect[seq]);
+                end
+              end
+              assert (SEQ + 1'b1 != rd_seq || done_rows >= 1 && done_rows <= k);
+              assert (!(SEQ == rd_seq && SEQ == sts_seq) || start == rd_ptr);
+              if (!view_detect[seq] && view_timed[seq] && unread) begin
+                assert (lead <= DUE_OFFSET);
+                assert (!(prev_full && detect[prev_row]) || LATENCY - 2 - prev_age < lead);
+                assert (!(prev_full && !detect[prev_row]) || view_timed[PREV] &&
+                    TS_W'(lead - view_lead[PREV]) >= view_k[PREV]);
+                assert (!(stop_full && detect[stop]) || LATENCY - 2 - stop_age > lead + k - 1);
+              end
+              if (burst) begin
+                assert (!view_detect[seq] && view_timed[seq]);
+                assert (done_rows >= 1 && done_rows < k && u_rx.u_corrector.rd_left == k - done_rows);
+                assert (view_lead[seq] + done_rows == '0);
+                assert (!(stop_full && detect[stop]) || LATENCY - 2 - stop_age > k - 1 - done_rows);
+              end
+              if (in_open && !view_detect[seq] && prev_full) begin
+                assert (!detect[prev_row] || start_age < prev_age);
+                assert (detect[prev_row] || view_timed[PREV] &&
+                    TS_W'(LATENCY - 2 - start_age - view_lead[PREV] - view_k[PREV]) < HALF_TS);
+                assert (ts - u_rx.u_corrector.row_ts[ig_row - 1'b1] <= start_age - (k - 1'b1));
+              end
+            end
+          end
+        end
+      end
+    end
+  endgenerate
 
 endmodule

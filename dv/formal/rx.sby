@@ -1,21 +1,37 @@
 [tasks]
-order
-detect
+order_window order bmc
+order_free order bmc
+data_window data bmc
+data_algebra data bmc
+status_new order bmc
+induct order induct
 
 [options]
-mode bmc
-order: depth 50
-detect: depth 20
+bmc: mode bmc
+order_window: depth 55
+order_free: depth 12
+data_window: depth 54
+data_algebra: depth 54
+status_new: depth 55
+induct: mode prove
+induct: depth 2
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+induct: smtbmc yices
 
 [script]
-order: read_slang -G INPUT_CYCLES=10 -G FIXED_CODE=1 -G FREE_DATA=0 -G FREE_ERASE=0 -G DETECT_ONLY=0 acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv --top acf_formal_rx
-detect: read_slang -G INPUT_CYCLES=10 -G FIXED_CODE=1 -G FREE_DATA=1 -G FREE_ERASE=1 -G DETECT_ONLY=1 acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv --top acf_formal_rx
+order_window: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+order_free: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=0 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+data_window: read_slang -G CHECK_DATA=1 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+data_algebra: read_slang -G CHECK_DATA=2 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+status_new: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=1 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+induct: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=0 -G INVARIANTS=1 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
 prep -top acf_formal_rx
-setundef -init -zero
-opt_dff -sat
+# Ordering and timing do not read the verdicts or error rows, and the data
+# properties but the algebra hold for any locator
+order: cutpoint w:u_rx.chn_vrd_* w:u_rx.fny_err_*
+data_window: cutpoint w:u_rx.slv_lb_rd_*
 opt_clean
 
 [files]
