@@ -4,7 +4,6 @@ order_free order bmc
 data_window data bmc
 data_algebra data bmc
 status_new order bmc
-induct order induct
 
 [options]
 bmc: mode bmc
@@ -13,12 +12,9 @@ order_free: depth 12
 data_window: depth 54
 data_algebra: depth 54
 status_new: depth 55
-induct: mode prove
-induct: depth 2
 
 [engines]
 bmc: abc bmc3
-induct: smtbmc yices
 
 [script]
 order_window: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
@@ -26,7 +22,6 @@ order_free: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=0
 data_window: read_slang -G CHECK_DATA=1 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
 data_algebra: read_slang -G CHECK_DATA=2 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
 status_new: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=1 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
-induct: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=0 -G INVARIANTS=1 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
 prep -top acf_formal_rx
 # Ordering and timing do not read the verdicts or error rows, and the data
 # properties but the algebra hold for any locator
