@@ -7,11 +7,11 @@ status_new order bmc
 
 [options]
 bmc: mode bmc
-order_window: depth 55
-order_free: depth 12
-data_window: depth 54
-data_algebra: depth 54
-status_new: depth 55
+order_window: depth 52
+order_free: depth 13
+data_window: depth 51
+data_algebra: depth 51
+status_new: depth 52
 
 [engines]
 bmc: abc bmc3
