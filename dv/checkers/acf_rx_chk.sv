@@ -66,7 +66,8 @@ module acf_rx_chk #(
   int field_log[1<<SYM_W];
 
   initial begin
-    int value = 1;
+    int value;
+    value = 1;
     for (int i = 0; i < 2 * GF_ORDER; i++) begin
       field_exp[i] = value;
       if (i < GF_ORDER) field_log[value] = i;
@@ -75,9 +76,22 @@ module acf_rx_chk #(
     end
   end
 
-  function automatic int times_root(input int value, input int j);
-    if (value == 0) return 0;
-    return field_exp[(field_log[value] + FCR + j) % GF_ORDER];
+  // Adds one beat to the syndromes S_j = sum of r_p alpha^((FCR+j)(n-1-p)),
+  // summing in the log domain so that a symbol costs one table read per j
+  function automatic void add_beat(ref int syndrome[NSYN], input logic [DATA_W-1:0] data, input int beat,
+                                   input int n, input int t);
+    for (int lane = 0; lane < LANES && LANES * beat + lane < n; lane++) begin
+      int value = int'(data[lane*SYM_W+:SYM_W]);
+      if (value != 0) begin
+        int degree = (n - 1 - LANES * beat - lane) % GF_ORDER;
+        int exponent = (field_log[value] + FCR * degree) % GF_ORDER;
+        for (int j = 0; j < 2 * t; j++) begin
+          syndrome[j] ^= field_exp[exponent];
+          exponent += degree;
+          if (exponent >= GF_ORDER) exponent -= GF_ORDER;
+        end
+      end
+    end
   endfunction
 
   // Port framing, as the interface specification defines it
@@ -215,9 +229,7 @@ module acf_rx_chk #(
   // word order, so every check below names one word.
   int unsigned out_word;
   int unsigned out_beat;
-  int unsigned out_words;
   int unsigned sts_word;
-  int unsigned sts_words;
   logic out_last_valid;
   int unsigned word_out_last[RECORDS];
   logic word_poison[RECORDS];
@@ -234,7 +246,6 @@ module acf_rx_chk #(
   logic out_detect;
   logic out_pass;
   logic out_all_now;
-  logic out_next_word;
   logic sts_all_out;
   logic [DATA_W-1:0] in_beat;
 
@@ -262,8 +273,7 @@ module acf_rx_chk #(
   // full-size tests by a quarter.
   logic [DATA_W-1:0] out_keep;
   logic beat_in_zero;
-  int in_syn[NSYN];
-  int out_syn[NSYN];
+  int word_syn[NSYN];
   logic codeword_due;
   logic codeword_ok;
 
@@ -277,12 +287,11 @@ module acf_rx_chk #(
   always_comb begin
     beat_in_zero = 1'b1;
     if (rx_out_valid && out_detect) begin
-      for (int j = 0; j < NSYN && j < 2 * rec_t[out_at]; j++) begin
-        automatic int syndrome = out_beat == 0 ? 0 : in_syn[j];
-        for (int lane = 0; lane < LANES && LANES * out_beat + lane < rec_n[out_at]; lane++) begin
-          syndrome = times_root(syndrome, j) ^ int'(in_beat[lane*SYM_W+:SYM_W]);
-        end
-        if (syndrome != 0) beat_in_zero = 1'b0;
+      int syndrome[NSYN];
+      for (int j = 0; j < NSYN; j++) syndrome[j] = out_beat == 0 ? 0 : word_syn[j];
+      add_beat(syndrome, in_beat, out_beat, rec_n[out_at], rec_t[out_at]);
+      for (int j = 0; j < 2 * rec_t[out_at]; j++) begin
+        if (syndrome[j] != 0) beat_in_zero = 1'b0;
       end
     end
   end
@@ -291,9 +300,7 @@ module acf_rx_chk #(
     if (!rst_n) begin
       out_word <= 0;
       out_beat <= 0;
-      out_words <= 0;
       sts_word <= 0;
-      sts_words <= 0;
       out_last_valid <= 1'b0;
       codeword_due <= 1'b0;
       codeword_ok <= 1'b0;
@@ -321,23 +328,18 @@ module acf_rx_chk #(
         word_bits[out_at] <= bits;
         word_kept_changes[out_at] <= kept_changes;
 
-        // Syndromes
-        for (int j = 0; j < NSYN && j < 2 * rec_t[out_at]; j++) begin
-          automatic int in_value = out_beat == 0 ? 0 : in_syn[j];
-          automatic int out_value = out_beat == 0 ? 0 : out_syn[j];
-          for (int lane = 0; lane < LANES && LANES * out_beat + lane < rec_n[out_at]; lane++) begin
-            if (out_detect) begin
-              in_value = times_root(in_value, j) ^ int'(in_beat[lane*SYM_W+:SYM_W]);
-            end else if (!rx_out_poison) begin
-              out_value = times_root(out_value, j) ^ int'(rx_out_data[lane*SYM_W+:SYM_W]);
-            end
+        // Syndromes of the input for a detect-only word, of the output for a
+        // word that leaves unpoisoned
+        if (out_detect || !rx_out_poison) begin
+          automatic int syndrome[NSYN];
+          for (int j = 0; j < NSYN; j++) syndrome[j] = out_beat == 0 ? 0 : word_syn[j];
+          add_beat(syndrome, out_detect ? in_beat : rx_out_data, out_beat, rec_n[out_at], rec_t[out_at]);
+          for (int j = 0; j < 2 * rec_t[out_at]; j++) begin
+            if (syndrome[j] != 0) out_zero = 1'b0;
           end
-          in_syn[j] <= in_value;
-          out_syn[j] <= out_value;
-          if (out_value != 0) out_zero = 1'b0;
+          word_syn <= syndrome;
         end
 
-        if (rx_out_soc) out_words <= out_words + 1;
         if (out_beat == 0) word_poison[out_at] <= rx_out_poison;
         word_out_last[out_at] <= now;
         word_in_zero[out_at] <= beat_in_zero;
@@ -356,7 +358,6 @@ module acf_rx_chk #(
       end
       if (rx_sts_valid) begin
         sts_word <= sts_word + 1;
-        sts_words <= sts_words + 1;
       end
     end
   end

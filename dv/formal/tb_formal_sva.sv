@@ -165,8 +165,8 @@ module tb_formal_sva;
   task automatic finish_run();
     int unsigned passed = u_rx.u_rx_chk.checks + u_rx.u_solver.u_solver_sva.checks;
     int unsigned failed = u_rx.u_rx_chk.failures + u_rx.u_solver.u_solver_sva.failures;
-    if (u_rx.u_rx_chk.sts_words != u_rx.u_rx_chk.in_ended) begin
-      $error("%0d words in, %0d statuses out after draining", u_rx.u_rx_chk.in_ended, u_rx.u_rx_chk.sts_words);
+    if (u_rx.u_rx_chk.sts_word != u_rx.u_rx_chk.in_ended) begin
+      $error("%0d words in, %0d statuses out after draining", u_rx.u_rx_chk.in_ended, u_rx.u_rx_chk.sts_word);
       failed++;
     end
     if (u_rx.u_rx_chk.checks == 0 || u_rx.u_solver.u_solver_sva.checks == 0) begin
