@@ -546,6 +546,8 @@ module acf_formal_rx #(
           assert (!(out_tag && (tag_detect || tag_pass || rx_out_poison)) || rx_out_data == in_beat);
           assert (!(out_tag && (tag_detect || tag_pass)) || rx_out_poison == !tag_detect);
           assert (!(out_tag && out_index != '0) || rx_out_poison == tag_poison);
+          assert (!(out_tag && !rx_out_poison) || (rx_out_data & ~out_keep_mask(out_keep)) ==
+              (in_beat & ~out_keep_mask(out_keep)));
           assert (!sts_tag || rx_sts_erasures == tag_f);
           assert (!(sts_tag && tag_pass && !tag_detect) || rx_sts_uncorr && rx_sts_symbols == '0 && rx_sts_bits == '0);
           assert (!(sts_tag && !tag_detect) || rx_sts_uncorr == tag_poison);
@@ -554,14 +556,11 @@ module acf_formal_rx #(
         end
       end
 
-      // The algebra: a corrected word changes no pad lane and is a codeword
-      // within the radius, and a detect-only verdict matches the syndromes.
-      // These take the solver through the whole decoder, so they are a task
-      // of their own.
+      // The algebra: a corrected word is a codeword within the radius, and a
+      // detect-only verdict matches the syndromes. These take the solver
+      // through the whole decoder, so they are a task of their own.
       always @* begin
         if (rst_n && CHECK_DATA > 1) begin
-          assert (!(out_tag && !rx_out_poison) || (rx_out_data & ~out_keep_mask(out_keep)) ==
-              (in_beat & ~out_keep_mask(out_keep)));
           assert (!(out_tag && tag_out_all_now && !tag_detect && !rx_out_poison) ||
               out_zero && 2 * changed_kept_next + tag_f <= 2 * tag_lim);
           assert (!(sts_tag && tag_detect) || rx_sts_uncorr == (tag_cut || !status_in_zero));

@@ -24,9 +24,9 @@ data_algebra: read_slang -G CHECK_DATA=2 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES
 status_new: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=1 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
 prep -top acf_formal_rx
 # Ordering and timing do not read the verdicts or error rows, and the data
-# properties but the algebra hold for any locator and any error value
+# properties but the algebra hold for any locator
 order: cutpoint w:u_rx.chn_vrd_* w:u_rx.fny_err_*
-data_window: cutpoint w:u_rx.slv_lb_rd_* w:u_rx.fny_err_data
+data_window: cutpoint w:u_rx.slv_lb_rd_*
 opt_clean
 
 [files]
