@@ -419,9 +419,9 @@ module acf_rx_chk #(
       now >= rec_arrival[out_at][out_beat%B_MAX] + D_BYPASS |-> rx_out_valid)
   else report_failure("a_detect_due");
 
-  // Detect-only status. The rule to prove is max(l, s_prev + 1), and for a
-  // cut word max(c + D_BYPASS, l, s_prev + 1). The earlier rule is l + 4, or
-  // c + 5 for a cut word.
+  // Detect-only status. DETECT_STATUS_RULE 1 checks the interface
+  // specification, max(l, s_prev + 1), or max(c + D_BYPASS, l, s_prev + 1)
+  // for a cut word. 0 checks the earlier rule, l + 4, or c + 5 for a cut word.
   logic detect_status_due;
 
   always_comb begin

@@ -444,9 +444,9 @@ module acf_formal_rx #(
     end
   end
 
-  // Detect-only status. The rule to prove is max(l, s_prev + 1), and for a
-  // cut word max(c + D_BYPASS, l, s_prev + 1). The earlier rule is
-  // l + 4, or c + 5 for a cut word.
+  // Detect-only status. DETECT_STATUS_RULE 1 checks the interface
+  // specification, max(l, s_prev + 1), or max(c + D_BYPASS, l, s_prev + 1)
+  // for a cut word. 0 checks the earlier rule, l + 4, or c + 5 for a cut word.
   always @* begin
     if (rst_n && tag_started && tag_detect && !tag_sts_seen) begin
       if (DETECT_STATUS_RULE != 0) begin
