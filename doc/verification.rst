@@ -42,30 +42,126 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys at SYM_W = 4, LANES = 4, T_MAX = 2 and
-N_MAX = 15, where K_CHIEN is 27 and LATENCY is 43.
+N_MAX = 15 (FIELD_POLY 0x13), where K_CHIEN is 27 and LATENCY is 43. Every
+run below is at that size. The receive-path harness
+``dv/formal/acf_formal_rx.sv`` drives ``acf_rx`` as it ships, and its
+environment is free: any legal code may be pending in any cycle and is taken
+by the next SOC, correct and detect-only words mix, and gaps, cut words, stray
+beats and erasures on any lane may come in any cycle. Only legal codes are
+offered, because the register block rejects every other code. Flops without
+reset start at any value. The harness follows one word, chosen freely at its
+SOC, and matches output beats and statuses to input words by counting SOCs,
+so a lost, duplicated or reordered word shows up as a wrong beat, field or
+cycle of some followed word.
 
-=============== ================================================ ==============
-Run             Property                                         Result
-=============== ================================================ ==============
-solver prove    no engine loaded while busy, no queue overflow   proved by
-                or underflow, in-order issue, one locator write  k-induction
-                per iterated word before its Chien read          (depth 20)
-solver cover    the covers of the solver harness                 all reached
-rx order        one output word per input word in order, exact   bounded, 50
-                correct-mode timing and status, cut words        cycles
-                bit-exact and poisoned
-rx detect       detect-only beat timing, data and status         bounded, 20
-                                                                 cycles
-=============== ================================================ ==============
+Some runs cut an internal interface, which then takes any value in any
+cycle. The order runs cut the verdicts and error rows into the corrector,
+because no ordering or timing property reads them. The data run cuts the
+locators that the Chien unit reads, because poison, bit-exact passing and
+the status fields hold for any locator. The error values stay real there,
+because the status counts hold only for words with at most 2t changed
+symbols. The algebra run keeps the whole receive path. A window run stops
+the input after its first few cycles, so that every word of the window is
+followed to its status. A free run has input in every cycle but a short
+bound.
 
-The receive-path runs start words only in the first 10 cycles, use the
-default code (``rx order``, with zero data and erasures) or a fixed
-detect-only code (``rx detect``, free data and erasures), and start the
-datapath flops at zero. Code switching is not covered formally. A run with
-free legal codes reached 29 of 50 steps in 17 minutes and was left out.
-Each property is also a concurrent assertion in
-``dv/formal/acf_formal_sva.sv``, which the simulator runs in
-``formal_sva``.
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Method
+     - Result
+     - Checker
+   * - One output word per input word, in order, each with exactly the beats of its input word
+     - bounded, 52 cycles with input in cycles 1 to 4 (two whole words or four SOCs), and 13 cycles with input in every cycle
+     - passed
+     - a_beat_in_order, a_correct_ended
+   * - Correct-mode beat b at V + LATENCY + b, with no gap inside the word
+     - bounded, 52 cycles with input in cycles 1 to 4
+     - passed
+     - a_correct_time, a_correct_due
+   * - Detect-only beat at max(a_b + D_BYPASS, o_prev + 1)
+     - bounded, 52 and 13 cycles as above
+     - passed
+     - a_detect_time, a_detect_due
+   * - One status per word, in order, after its last beat, with the cut and detect flags of its word, and a correct-mode status 2 cycles after the last beat
+     - bounded, 52 and 13 cycles as above
+     - passed
+     - a_status_after_word, a_status_kind, a_correct_status_time, a_correct_status_due
+   * - Detect-only status by the earlier rule (below)
+     - bounded, 52 and 13 cycles as above
+     - passed
+     - a_detect_status_due (DETECT_STATUS_RULE 0)
+   * - Detect-only status by the rule of the interface specification (``rx status_new``)
+     - bounded, 52 cycles with input in cycles 1 to 4
+     - fails in cycle 6 without the corrector's status change, passed with it
+     - a_detect_status_due (DETECT_STATUS_RULE 1)
+   * - Passed words (cut, f > 2t, detect-only) leave bit-exact, poisoned in correct mode and clean in detect-only mode
+     - bounded, 51 cycles with input in cycles 1 to 3 (one whole word or three SOCs)
+     - passed
+     - a_pass_data, a_pass_poison
+   * - No partial correction: poison on every beat of a word or on none, poisoned beats bit-exact, pad lanes unchanged, and the status flag, symbols, bits and erasures as the beats show
+     - bounded, 51 cycles as above
+     - passed
+     - a_poison_whole, a_pass_data, a_pad_kept, a_status_correct, a_status_erasures
+   * - A corrected word is a codeword within the radius, and the detect-only verdict matches the syndromes (``rx data_algebra``)
+     - bounded, input in cycles 1 to 3
+     - no result: the run did not get past cycle 7 in 18 CPU minutes
+     - a_codeword, a_status_detect
+   * - Solver: no engine loaded while busy, no queue overflow or underflow, in-order issue, one locator write per iterated word before its Chien read
+     - k-induction, depth 20
+     - proved
+     - acf_solver_sva
+   * - Solver covers
+     - cover, 30 cycles
+     - all reached
+     - none
+
+Depths are in cycles from reset. With input in cycles 1 to 4, every status
+of the window is due by cycle 51, and with input in cycles 1 to 3 by cycle
+50, so the window runs follow every word of their window to its status. The
+free run sees detect-only words leave, but no correct-mode word, which needs
+at least 45 cycles. Code switching is covered by every run.
+
+Every property is also a concurrent assertion in
+``dv/checkers/acf_rx_chk.sv``, which is bound into every ``acf_rx``. It runs
+at the formal size in ``formal_sva`` and at full size in every top-level
+test. The checker follows every word rather than one, and it also checks
+the algebra row on every word. It costs no measurable time in
+``top_uc1_random``: three runs took 57.4 s of CPU time on average without
+it and 57.2 s with it, on a loaded machine where single runs spread by about
+5%.
+
+Induction did not close, and the receive-path rows are bounded. We tried
+the order properties with the PDR engine on the cut model, which had not
+converged after 13 CPU minutes, and by k-induction with 51 invariants
+written as assertions: row occupancy against the read and write pointers,
+every word the design knows (schedule, record pipeline or open word)
+against its rows, the read time of every held row ordered along the buffer,
+and the ingress against the port model. Those invariants held in simulation
+of the harness on random traffic, but the induction step still failed at
+depth 2 (a correct-mode row at the read head outside a burst) after 15 CPU
+minutes, and closing it needs further invariants over the read stages, the
+status walker and the followed word. The bounded run with input in every
+cycle takes about three times longer for each cycle past cycle 11, which is
+why the window runs carry the correct-mode rows.
+
+On a loaded 8-core machine, ``make -j2 formal`` took 7.5 minutes of wall
+time and 10.1 CPU minutes: 3.8 for the solver induction, 0.5 for the free
+run, 1.7 for the order window run and 4.0 for the data window run. On two
+idle cores that is about 5 to 6 minutes, because the three receive-path runs
+share one of the two make jobs.
+
+Two runs are left out of ``make formal`` and run alone by name. ``rx
+status_new`` checks the detect-only status rule of the interface
+specification (no later than ``max(l, s_prev + 1)``, or
+``max(c + D_BYPASS, l, s_prev + 1)`` for a cut word), and the other runs
+check the earlier, looser rule (4 cycles after the last beat, or 5 after
+the cutting SOC), as does the checker while its ``DETECT_STATUS_RULE`` is 0.
+The new rule holds only with the corrector that sends a detect-only status
+with the word's last beat. ``rx data_algebra`` adds the algebra row, which
+takes the solver through the whole decoder and did not get past cycle 7 in
+18 CPU minutes. The checker covers the algebra row in simulation.
 
 Mutants
 -------
