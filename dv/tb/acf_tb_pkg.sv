@@ -26,6 +26,8 @@ package acf_tb_pkg;
   localparam int D_BYPASS = 4;
   localparam int ENC_LATENCY = B_MAX + 3;
   localparam int STS_CORRECT_DELAY = 2;
+  localparam int WORD_COUNT_DELAY = 2;
+  localparam int STRAY_COUNT_DELAY = 3;
   localparam int ERASURE_SAT = 2 * T_MAX + 1;
   localparam int SYM_MASK = (1 << SYM_W) - 1;
 
@@ -443,6 +445,13 @@ package acf_tb_pkg;
     endfunction
   endclass
 
+  // A counter increment and the first cycle whose held value includes it
+  typedef struct {
+    longint shows;
+    int index;
+    longint unsigned amount;
+  } acf_count_event;
+
   // Everything the testbench knows about a word seen on an input port
   class acf_exp_word;
     int seq;
@@ -501,9 +510,12 @@ package acf_tb_pkg;
     bit [31:0] rx_reg, tx_reg;
     bit cfg_err;
 
-    // Counters
+    // Counters as held by the block, and increments not yet shown
     longint unsigned counters[NUM_COUNTERS];
     longint unsigned capture;
+    acf_count_event counter_events[$];
+    int counter_reads;
+    longint last_counter_read;
 
     // Receive framing
     bit rx_in_word;
@@ -540,6 +552,7 @@ package acf_tb_pkg;
       reset();
       passed = 0;
       failed = 0;
+      counter_reads = 0;
       tx_passed = 0;
       tx_failed = 0;
     endfunction
@@ -559,6 +572,7 @@ package acf_tb_pkg;
       cfg_err = 0;
       foreach (counters[i]) counters[i] = 0;
       capture = 0;
+      counter_events.delete();
       rx_in_word = 0;
       rx_seen_soc = 0;
       rx_cur = null;
@@ -608,7 +622,7 @@ package acf_tb_pkg;
       end else if (!rx_in_word) begin
         if (rx_seen_soc) begin
           stray_beats++;
-          counters[5]++;
+          count(5, 1, cycle + STRAY_COUNT_DELAY);
         end
         return;
       end
@@ -811,6 +825,8 @@ package acf_tb_pkg;
     function void rx_status(bit valid, bit uncorr, bit detect, bit cut, int symbols, int bits,
                             int erasures, longint cycle);
       acf_exp_word w;
+      longint shows;
+      int bin;
       w = null;
       foreach (rx_words[i])
       if (!rx_words[i].status_seen) begin
@@ -872,15 +888,17 @@ package acf_tb_pkg;
         w.fail($sformatf("sts_erasures %0d, expected %0d", erasures, w.erasures));
 
       // Counters follow the expected status
-      counters[0]++;
-      if (w.uncorr) counters[2]++;
+      shows = cycle + WORD_COUNT_DELAY;
+      count(0, 1, shows);
+      if (w.uncorr) count(2, 1, shows);
       else begin
-        if (w.symbols > 0) counters[1]++;
-        counters[3] += w.symbols;
-        counters[4] += w.bits;
-        if (HISTOGRAM_EN) counters[6+((w.symbols<HIST_BINS)?w.symbols : HIST_BINS-1)]++;
+        if (w.symbols > 0) count(1, 1, shows);
+        count(3, w.symbols, shows);
+        count(4, w.bits, shows);
+        bin = (w.symbols < HIST_BINS) ? w.symbols : HIST_BINS - 1;
+        if (HISTOGRAM_EN) count(6 + bin, 1, shows);
       end
-      if (w.cut) counters[5]++;
+      if (w.cut) count(5, 1, shows);
       retire();
     endfunction
 
@@ -1030,6 +1048,29 @@ package acf_tb_pkg;
     //------------------------------------------------------------------
     // Registers
     //------------------------------------------------------------------
+    function void count(int index, longint unsigned amount, longint shows);
+      acf_count_event event_entry;
+      if (amount == 0) return;
+      event_entry.shows  = shows;
+      event_entry.index  = index;
+      event_entry.amount = amount;
+      counter_events.push_back(event_entry);
+    endfunction
+
+    // Value held in a cycle
+    function void settle(longint cycle);
+      int i;
+      i = 0;
+      while (i < counter_events.size()) begin
+        if (counter_events[i].shows <= cycle) begin
+          counters[counter_events[i].index] += counter_events[i].amount;
+          counter_events.delete(i);
+        end else begin
+          i++;
+        end
+      end
+    endfunction
+
     function bit counter_index(bit [11:0] addr, output int index, output bit high);
       high = addr[2];
       if (addr >= REG_WORDS && addr < REG_FRAME_ERRS + 8) begin
@@ -1062,9 +1103,10 @@ package acf_tb_pkg;
       return old;
     endfunction
 
-    // Access completion
+    // Access completion. The counters hold the value of the cycle before,
+    // which is what a read returns.
     function void apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                             bit [31:0] rdata, bit slverr);
+                             bit [31:0] rdata, bit slverr, longint cycle);
       bit [31:0] expect_data;
       bit expect_err;
       int index;
@@ -1074,6 +1116,10 @@ package acf_tb_pkg;
       expect_err  = 0;
       addr[1:0]   = 2'b00;
       if (counter_index(addr, index, high)) begin
+        if (!write) begin
+          counter_reads++;
+          last_counter_read = cycle;
+        end
         if (!high) begin
           capture = counters[index];
           expect_data = capture[31:0];
@@ -1108,7 +1154,13 @@ package acf_tb_pkg;
         acf_log::error($sformatf("write 0x%03h pslverr %0b, expected %0b", addr, slverr, expect_err
                        ));
       case (addr)
-        REG_CTRL: if (strb[0] && wdata[0]) foreach (counters[i]) counters[i] = 0;
+        // An increment that would show in the cycle after the write is
+        // the one made in the write's own cycle, which a clear loses.
+        REG_CTRL:
+        if (strb[0] && wdata[0]) begin
+          settle(cycle + 1);
+          foreach (counters[i]) counters[i] = 0;
+        end
         REG_STATUS: if (strb[0] && wdata[0]) cfg_err = 0;
         REG_RX_CODE: begin
           bit [31:0] merged;
@@ -1359,12 +1411,13 @@ package acf_tb_pkg;
         acf_log::error("outputs not low in the first cycle after reset");
       if (!known()) acf_log::error("control output unknown");
 
+      sb.settle(cycle - 1);
       sb.rx_input(rx_in.valid, rx_in.soc, rx_in.data, rx_in.erase, cycle);
       sb.tx_input(tx.in_valid, tx.in_soc, tx.in_data, cycle);
       if (apb.psel && apb.penable && apb.pready) begin
         if (apb.pwrite && apb.paddr == REG_RX_CODE && rx_in.valid && rx_in.soc)
           sb.same_cycle_writes++;
-        sb.apb_access(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb, apb.prdata, apb.pslverr);
+        sb.apb_access(apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb, apb.prdata, apb.pslverr, cycle);
       end
       sb.rx_output(rx_out.valid, rx_out.soc, rx_out.data, rx_out.poison, cycle);
       sb.rx_status(rx_out.sts_valid, rx_out.sts_uncorr, rx_out.sts_detect, rx_out.sts_cut,
