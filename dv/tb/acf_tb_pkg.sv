@@ -539,6 +539,7 @@ package acf_tb_pkg;
     int tx_passed;
     int tx_failed;
     int stray_beats;
+    longint last_stray;
     int same_cycle_writes;
     int latencies[$];
     acf_exp_word finished[$];
@@ -622,6 +623,7 @@ package acf_tb_pkg;
       end else if (!rx_in_word) begin
         if (rx_seen_soc) begin
           stray_beats++;
+          last_stray = cycle;
           count(5, 1, cycle + STRAY_COUNT_DELAY);
         end
         return;

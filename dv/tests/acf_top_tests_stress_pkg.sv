@@ -1017,6 +1017,306 @@ package acf_top_tests_stress_pkg;
     endtask
   endclass
 
+  //--------------------------------------------------------------------
+  // Counter reads around the cycle a word or stray beat shows
+  //--------------------------------------------------------------------
+  localparam int KIND_CORRECTED = 0;
+  localparam int KIND_UNCORRECTABLE = 1;
+  localparam int KIND_DETECT_ERRORS = 2;
+  localparam int KIND_DETECT_CLEAN = 3;
+  localparam int KIND_CUT = 4;
+  localparam int KIND_STRAY = 5;
+  localparam int KINDS = 6;
+
+  localparam int ROLE_WORDS = 0;
+  localparam int ROLE_UNCORR_WORDS = 1;
+  localparam int ROLE_CORR_SYMS = 2;
+  localparam int ROLE_FRAME_ERRS = 3;
+  localparam int ROLE_HIST = 4;
+  localparam int ROLES = 5;
+
+  // Reads complete at reference + 0 .. 4, where the reference is a word's
+  // status cycle or the cycle after a stray beat. From offset 3 on they
+  // include the event.
+  localparam int OFFSETS = 5;
+  localparam int SHOWN_OFFSET = 3;
+  localparam int PROBE_READS = 3;
+  localparam int PROBE_TRIES = 3;
+
+  class test_counter_timing extends acf_stress_test;
+    string kind_names[KINDS] = '{
+        "corrected",
+        "uncorrectable",
+        "detect-only with errors",
+        "detect-only clean",
+        "cut",
+        "stray beat"
+    };
+    string role_names[ROLES] = '{"WORDS", "UNCORR_WORDS", "CORR_SYMS", "FRAME_ERRS", "HIST"};
+    int hits[KINDS][ROLES][OFFSETS][2];
+    int probes;
+
+    function new(acf_env env);
+      super.new(env, "counter_timing", 1);
+    endfunction
+
+    function bit kind_present(int kind);
+      return DETECT_EN || (kind != KIND_DETECT_ERRORS && kind != KIND_DETECT_CLEAN);
+    endfunction
+
+    // Counters that an event of each kind changes
+    function bit role_changed(int kind, int role);
+      case (kind)
+        KIND_CORRECTED:
+        return role == ROLE_WORDS || role == ROLE_CORR_SYMS || (role == ROLE_HIST && HISTOGRAM_EN);
+        KIND_UNCORRECTABLE, KIND_DETECT_ERRORS:
+        return role == ROLE_WORDS || role == ROLE_UNCORR_WORDS;
+        KIND_DETECT_CLEAN: return role == ROLE_WORDS || (role == ROLE_HIST && HISTOGRAM_EN);
+        KIND_CUT: return role == ROLE_WORDS || role == ROLE_UNCORR_WORDS || role == ROLE_FRAME_ERRS;
+        default: return role == ROLE_FRAME_ERRS;
+      endcase
+    endfunction
+
+    function bit [11:0] role_address(int role, int bin);
+      case (role)
+        ROLE_WORDS: return REG_WORDS;
+        ROLE_UNCORR_WORDS: return REG_UNCORR_WORDS;
+        ROLE_CORR_SYMS: return REG_CORR_SYMS;
+        ROLE_FRAME_ERRS: return REG_FRAME_ERRS;
+        default: return REG_HIST + 8 * bin;
+      endcase
+    endfunction
+
+    // What the word or stray beat adds to the counter, from the expected status
+    function longint unsigned increment(int role, int bin, acf_exp_word w);
+      if (w == null) return (role == ROLE_FRAME_ERRS) ? 1 : 0;
+      case (role)
+        ROLE_WORDS: return 1;
+        ROLE_UNCORR_WORDS: return w.uncorr;
+        ROLE_CORR_SYMS: return w.uncorr ? 0 : w.symbols;
+        ROLE_FRAME_ERRS: return w.cut;
+        default:
+        return HISTOGRAM_EN && !w.uncorr && bin == ((w.symbols < HIST_BINS) ? w.symbols : HIST_BINS - 1);
+      endcase
+    endfunction
+
+    // Called on a falling edge, returns on the falling edge that drives
+    // the given cycle
+    task wait_to_drive(longint cycle);
+      while (acf_log::cycle + 1 < cycle) @(negedge env.rx_in_vif.clk);
+      if (acf_log::cycle + 1 != cycle)
+        acf_log::error($sformatf("%s: cycle %0d to drive has passed", name, cycle));
+    endtask
+
+    task drive_stray();
+      beat_t data;
+      for (int i = 0; i < DATA_W; i += 32) data[i+:32] = env.rng.next();
+      env.rx_in_vif.valid = 1;
+      env.rx_in_vif.soc   = 0;
+      env.rx_in_vif.data  = data;
+      env.rx_in_vif.erase = lanes_t'(env.rng.next());
+      env.rx.release_after_edge();
+    endtask
+
+    // The cutting word's SOC follows the cut word's last beat at once
+    task drive_cut(acf_word w, acf_word next);
+      send_now(w);
+      @(negedge env.rx_in_vif.clk);
+      send_now(next);
+    endtask
+
+    task read_at(longint done, bit [11:0] addr, output bit [31:0] data, output longint cycle);
+      bit slverr;
+      wait_to_drive(done - 2);
+      env.apb.access(0, addr, '0, 4'h0, data, slverr, 1);
+      cycle = acf_log::cycle;
+      check(env.sb.last_counter_read == cycle, $sformatf(
+            "read of 0x%03h completing in cycle %0d not seen by the scoreboard", addr, cycle));
+    endtask
+
+    // One event, with a low-word read completing at reference + offset, one
+    // before it and the high word after it. Returns 1 when the aligned read
+    // saw a change of the counter on the right side of the boundary.
+    task probe(int kind, int role, int offset, bit waited, output bit hit);
+      acf_code code;
+      acf_word w, next;
+      acf_exp_word expected;
+      int bin, gap, reads_before;
+      longint start, reference, aligned, done[PROBE_READS], cycle[PROBE_READS];
+      bit [11:0] addr[PROBE_READS];
+      bit [31:0] data[PROBE_READS], base;
+      longint unsigned delta;
+
+      // Code, then the baseline with nothing in flight
+      code = (kind == KIND_DETECT_ERRORS || kind == KIND_DETECT_CLEAN) ?
+          code_of(N_MAX, T_MAX, T_MAX, 1) : default_code();
+      if (!same_code(code, env.sb.next_code())) env.set_code(code);
+      bin = 0;
+      case (kind)
+        KIND_CORRECTED: begin
+          bin = env.rng.range(1, T_MAX);
+          w   = word_with(code, bin);
+        end
+        KIND_UNCORRECTABLE: w = word_with(code, T_MAX + env.rng.range(1, 8));
+        KIND_DETECT_ERRORS: w = word_with(code, env.rng.range(1, 2 * T_MAX));
+        KIND_DETECT_CLEAN: w = word_with(code, 0);
+        KIND_CUT: begin
+          w = word_with(code, env.rng.range(0, T_MAX));
+          w.cut_beats = env.rng.range(1, B_MAX - 1);
+          next = word_with(code, 0);
+        end
+        default: w = null;
+      endcase
+      addr[0] = role_address(role, bin);
+      read(addr[0], base);
+      reads_before = env.sb.counter_reads;
+      env.sb.keep_finished = 1;
+      env.sb.finished.delete();
+
+      // Reference cycle as the specification times it
+      start = acf_log::cycle + 12;
+      case (kind)
+        KIND_DETECT_ERRORS, KIND_DETECT_CLEAN: reference = start + B_MAX - 1 + D_BYPASS;
+        KIND_CUT: reference = start + LATENCY + w.cut_beats - 1 + STS_CORRECT_DELAY;
+        KIND_STRAY: reference = start + 1;
+        default: reference = start + LATENCY + B_MAX - 1 + STS_CORRECT_DELAY;
+      endcase
+      gap = waited ? env.rng.range(1, 4) : 0;
+      aligned = reference + offset;
+      done[0] = aligned - 3 - gap;
+      done[1] = aligned;
+      done[2] = aligned + 3 + gap;
+      addr[1] = addr[0];
+      addr[2] = addr[0] + 4;
+
+      fork
+        begin
+          wait_to_drive(start);
+          case (kind)
+            KIND_STRAY: drive_stray();
+            KIND_CUT: drive_cut(w, next);
+            default: send_now(w);
+          endcase
+        end
+        for (int i = 0; i < PROBE_READS; i++) read_at(done[i], addr[i], data[i], cycle[i]);
+      join
+      env.drain();
+      env.sb.keep_finished = 0;
+      probes++;
+      for (int i = 1; i < PROBE_READS; i++)
+        check(cycle[i] - cycle[i-1] == 3 + gap, $sformatf(
+              "reads completed in cycles %0d and %0d with %0d idle cycles between",
+              cycle[i-1],
+              cycle[i],
+              gap
+              ));
+
+      // Actual reference and what the event added
+      expected = null;
+      foreach (env.sb.finished[i])
+        if (w != null && env.sb.finished[i].source == w) expected = env.sb.finished[i];
+      if (kind == KIND_STRAY) begin
+        check(env.sb.last_stray == start, $sformatf(
+              "stray beat driven in cycle %0d, last seen in %0d", start, env.sb.last_stray));
+        reference = env.sb.last_stray + 1;
+      end else begin
+        check(expected != null && expected.status_seen, $sformatf(
+              "%s word finished without a status", kind_names[kind]));
+        if (expected == null || !expected.status_seen) begin
+          hit = 0;
+          return;
+        end
+        reference = expected.status_cycle;
+      end
+      delta = increment(role, bin, expected);
+      check(env.sb.counter_reads - reads_before == PROBE_READS, $sformatf(
+            "scoreboard checked %0d of %0d reads", env.sb.counter_reads - reads_before, PROBE_READS
+            ));
+
+      // Our own check of the low words next to the scoreboard's
+      hit = 0;
+      for (int i = 0; i < 2; i++) begin
+        longint position;
+        longint unsigned want;
+        position = cycle[i] - reference;
+        want = base + ((position >= SHOWN_OFFSET) ? delta : 0);
+        check(data[i] == want[31:0], $sformatf(
+              "%s: %s read %0d completing at reference %0d returned %0d, expected %0d",
+              kind_names[kind],
+              role_names[role],
+              i,
+              position,
+              data[i],
+              want
+              ));
+        if (data[i] == want[31:0] && delta != 0 && position >= 0 && position < OFFSETS) begin
+          hits[kind][role][position][waited]++;
+          if (i == 1 && position == offset) hit = 1;
+        end
+      end
+      check(data[2] == 0, $sformatf("%s high word reads 0x%08h", role_names[role], data[2]));
+    endtask
+
+    function void report_cases();
+      int missing;
+      missing = 0;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (!kind_present(kind)) continue;
+        for (int role = 0; role < ROLES; role++) begin
+          string line;
+          if (!role_changed(kind, role)) continue;
+          line = $sformatf("%-24s %-13s", kind_names[kind], role_names[role]);
+          for (int waited = 0; waited < 2; waited++) begin
+            line = {line, waited ? "  with wait:" : "  back to back:"};
+            for (int offset = 0; offset < OFFSETS; offset++) begin
+              line = {line, $sformatf(" %0d", hits[kind][role][offset][waited])};
+              if (hits[kind][role][offset][waited] == 0) begin
+                missing++;
+                acf_log::error($sformatf(
+                               "%s: no %s read of %s at reference + %0d%s",
+                               name,
+                               role_names[role],
+                               kind_names[kind],
+                               offset,
+                               waited ? " with wait" : " back to back"
+                               ));
+              end
+            end
+          end
+          $display("%s", line);
+        end
+      end
+      check(missing == 0, $sformatf("%0d boundary cases never happened", missing));
+      $display("%s: %0d probes", name, probes);
+    endfunction
+
+    virtual task run();
+      probes = 0;
+
+      // An SOC first, so that stray beats count
+      env.rx.send(word_with(default_code(), 0));
+      env.drain();
+
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (!kind_present(kind)) continue;
+        for (int role = 0; role < ROLES; role++) begin
+          if (!role_changed(kind, role)) continue;
+          for (int offset = 0; offset < OFFSETS; offset++) begin
+            for (int waited = 0; waited < 2; waited++) begin
+              bit hit;
+              hit = 0;
+              for (int attempt = 0; attempt < PROBE_TRIES && !hit; attempt++)
+              probe(kind, role, offset, waited, hit);
+            end
+          end
+        end
+      end
+      env.set_code(default_code());
+      report_cases();
+      finish_run();
+    endtask
+  endclass
+
   function automatic acf_test create_stress_test(string name, acf_env env);
     test_uc6_reset_full uc6_reset;
     test_uc6_counters uc6_counters;
@@ -1026,6 +1326,7 @@ package acf_top_tests_stress_pkg;
     test_review_soc_run review_soc_run;
     test_review_pair review_pair;
     test_review_reset_count review_reset_count;
+    test_counter_timing counter_timing;
     case (name)
       "uc6_reset_full": begin
         uc6_reset = new(env);
@@ -1058,6 +1359,10 @@ package acf_top_tests_stress_pkg;
       "review_reset_count": begin
         review_reset_count = new(env);
         return review_reset_count;
+      end
+      "counter_timing": begin
+        counter_timing = new(env);
+        return counter_timing;
       end
       default: return null;
     endcase
