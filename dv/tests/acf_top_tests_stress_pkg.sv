@@ -1089,14 +1089,15 @@ package acf_top_tests_stress_pkg;
 
     // What the word or stray beat adds to the counter, from the expected status
     function longint unsigned increment(int role, int bin, acf_exp_word w);
+      int word_bin;
       if (w == null) return (role == ROLE_FRAME_ERRS) ? 1 : 0;
+      word_bin = (w.symbols < HIST_BINS) ? w.symbols : HIST_BINS - 1;
       case (role)
         ROLE_WORDS: return 1;
         ROLE_UNCORR_WORDS: return w.uncorr;
         ROLE_CORR_SYMS: return w.uncorr ? 0 : w.symbols;
         ROLE_FRAME_ERRS: return w.cut;
-        default:
-        return HISTOGRAM_EN && !w.uncorr && bin == ((w.symbols < HIST_BINS) ? w.symbols : HIST_BINS - 1);
+        default: return HISTOGRAM_EN && !w.uncorr && bin == word_bin;
       endcase
     endfunction
 
@@ -1135,8 +1136,8 @@ package acf_top_tests_stress_pkg;
     endtask
 
     // One event, with a low-word read completing at reference + offset, one
-    // before it and the high word after it. Returns 1 when the aligned read
-    // saw a change of the counter on the right side of the boundary.
+    // before it and the high word after it. The aligned read is a hit when
+    // it landed where planned and the counter changed with the event.
     task probe(int kind, int role, int offset, bit waited, output bit hit);
       acf_code code;
       acf_word w, next;
