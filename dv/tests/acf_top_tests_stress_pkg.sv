@@ -1143,7 +1143,7 @@ package acf_top_tests_stress_pkg;
       acf_word w, next;
       acf_exp_word expected;
       int bin, gap, reads_before;
-      longint start, reference, aligned, done[PROBE_READS], cycle[PROBE_READS];
+      longint start, reference_cycle, aligned, done[PROBE_READS], cycle[PROBE_READS];
       bit [11:0] addr[PROBE_READS];
       bit [31:0] data[PROBE_READS], base;
       longint unsigned delta;
@@ -1177,13 +1177,13 @@ package acf_top_tests_stress_pkg;
       // Reference cycle as the specification times it
       start = acf_log::cycle + 12;
       case (kind)
-        KIND_DETECT_ERRORS, KIND_DETECT_CLEAN: reference = start + B_MAX - 1 + D_BYPASS;
-        KIND_CUT: reference = start + LATENCY + w.cut_beats - 1 + STS_CORRECT_DELAY;
-        KIND_STRAY: reference = start + 1;
-        default: reference = start + LATENCY + B_MAX - 1 + STS_CORRECT_DELAY;
+        KIND_DETECT_ERRORS, KIND_DETECT_CLEAN: reference_cycle = start + B_MAX - 1 + D_BYPASS;
+        KIND_CUT: reference_cycle = start + LATENCY + w.cut_beats - 1 + STS_CORRECT_DELAY;
+        KIND_STRAY: reference_cycle = start + 1;
+        default: reference_cycle = start + LATENCY + B_MAX - 1 + STS_CORRECT_DELAY;
       endcase
       gap = waited ? env.rng.range(1, 4) : 0;
-      aligned = reference + offset;
+      aligned = reference_cycle + offset;
       done[0] = aligned - 3 - gap;
       done[1] = aligned;
       done[2] = aligned + 3 + gap;
@@ -1219,7 +1219,7 @@ package acf_top_tests_stress_pkg;
       if (kind == KIND_STRAY) begin
         check(env.sb.last_stray == start, $sformatf(
               "stray beat driven in cycle %0d, last seen in %0d", start, env.sb.last_stray));
-        reference = env.sb.last_stray + 1;
+        reference_cycle = env.sb.last_stray + 1;
       end else begin
         check(expected != null && expected.status_seen, $sformatf(
               "%s word finished without a status", kind_names[kind]));
@@ -1227,7 +1227,7 @@ package acf_top_tests_stress_pkg;
           hit = 0;
           return;
         end
-        reference = expected.status_cycle;
+        reference_cycle = expected.status_cycle;
       end
       delta = increment(role, bin, expected);
       check(env.sb.counter_reads - reads_before == PROBE_READS, $sformatf(
@@ -1239,7 +1239,7 @@ package acf_top_tests_stress_pkg;
       for (int i = 0; i < 2; i++) begin
         longint position;
         longint unsigned want;
-        position = cycle[i] - reference;
+        position = cycle[i] - reference_cycle;
         want = base + ((position >= SHOWN_OFFSET) ? delta : 0);
         check(data[i] == want[31:0], $sformatf(
               "%s: %s read %0d completing at reference %0d returned %0d, expected %0d",
