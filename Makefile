@@ -226,8 +226,7 @@ mutants:
 
 # Formal proofs at GF(16), four lanes and t up to 2 (dv/formal). A run
 # passes only when the prover says so, so a bound not reached fails.
-# rx-status_new (the detect-only status rule of the interface specification)
-# and rx-data_algebra (the codeword check) run alone, by name.
+# rx-data_algebra (the codeword check) runs alone, by name.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_RUNS := solver-prove solver-cover rx-order_free rx-order_window rx-data_window
 SBY ?= sby

@@ -146,14 +146,10 @@ bound.
      - bounded, 52 and 13 cycles as above
      - passed
      - a_status_after_word, a_status_kind, a_correct_status_time, a_correct_status_due
-   * - Detect-only status by the earlier rule (below)
+   * - Detect-only status no later than max(l, s_prev + 1), or max(c + D_BYPASS, l, s_prev + 1) for a word cut by an SOC in cycle c
      - bounded, 52 and 13 cycles as above
      - passed
-     - a_detect_status_due (DETECT_STATUS_RULE 0)
-   * - Detect-only status by the rule of the interface specification (``rx status_new``)
-     - bounded, 52 cycles with input in cycles 1 to 4
-     - fails in cycle 6 without the corrector's status change, passed with it
-     - a_detect_status_due (DETECT_STATUS_RULE 1)
+     - a_detect_status_due
    * - Passed words (cut, f > 2t, detect-only) leave bit-exact, poisoned in correct mode and clean in detect-only mode
      - bounded, 51 cycles with input in cycles 1 to 3 (one whole word or three SOCs)
      - passed
@@ -210,16 +206,10 @@ run, 1.7 for the order window run and 4.0 for the data window run. On two
 idle cores that is about 5 to 6 minutes, because the three receive-path runs
 share one of the two make jobs.
 
-Two runs are left out of ``make formal`` and run alone by name. ``rx
-status_new`` checks the detect-only status rule of the interface
-specification (no later than ``max(l, s_prev + 1)``, or
-``max(c + D_BYPASS, l, s_prev + 1)`` for a cut word), and the other runs
-check the earlier, looser rule (4 cycles after the last beat, or 5 after
-the cutting SOC), as does the checker while its ``DETECT_STATUS_RULE`` is 0.
-The new rule holds only with the corrector that sends a detect-only status
-with the word's last beat. ``rx data_algebra`` adds the algebra row, which
-takes the solver through the whole decoder and did not get past cycle 7 in
-18 CPU minutes. The checker covers the algebra row in simulation.
+One run is left out of ``make formal`` and runs alone by name. ``rx
+data_algebra`` adds the algebra row, which takes the solver through the
+whole decoder and did not get past cycle 7 in 18 CPU minutes. The checker
+covers the algebra row in simulation.
 
 Mutants
 -------

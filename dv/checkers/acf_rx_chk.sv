@@ -9,8 +9,7 @@ module acf_rx_chk #(
     parameter integer ERASURE_EN = 1,
     parameter integer ENCODER_EN = 1,
     parameter integer DETECT_EN = 1,
-    parameter integer HISTOGRAM_EN = 1,
-    parameter integer DETECT_STATUS_RULE = 0
+    parameter integer HISTOGRAM_EN = 1
 ) (
     clk,
     rst_n,
@@ -58,8 +57,6 @@ module acf_rx_chk #(
   localparam int RECORDS = 256;
   localparam int F_SAT = NSYN + 1;
   localparam int STATUS_LAG = 2;
-  localparam int OLD_DETECT_LAG = 4;
-  localparam int OLD_CUT_LAG = 5;
 
   // Field tables of our own, for the codeword check
   int field_exp[2*GF_ORDER];
@@ -231,7 +228,6 @@ module acf_rx_chk #(
   int unsigned out_beat;
   int unsigned sts_word;
   logic out_last_valid;
-  int unsigned word_out_last[RECORDS];
   logic word_poison[RECORDS];
   int unsigned word_symbols[RECORDS];
   int unsigned word_bits[RECORDS];
@@ -341,7 +337,6 @@ module acf_rx_chk #(
         end
 
         if (out_beat == 0) word_poison[out_at] <= rx_out_poison;
-        word_out_last[out_at] <= now;
         word_in_zero[out_at] <= beat_in_zero;
         if (out_all_now) begin
           out_word <= out_word + 1;
@@ -419,20 +414,14 @@ module acf_rx_chk #(
       now >= rec_arrival[out_at][out_beat%B_MAX] + D_BYPASS |-> rx_out_valid)
   else report_failure("a_detect_due");
 
-  // Detect-only status. DETECT_STATUS_RULE 1 checks the interface
-  // specification, max(l, s_prev + 1), or max(c + D_BYPASS, l, s_prev + 1)
-  // for a cut word. 0 checks the earlier rule, l + 4, or c + 5 for a cut word.
+  // Detect-only status, by max(l, s_prev + 1), or max(c + D_BYPASS, l,
+  // s_prev + 1) for a word cut by an SOC in cycle c
   logic detect_status_due;
 
   always_comb begin
     detect_status_due = 1'b0;
     if (sts_word < in_ended && rec_detect[sts_at] && sts_all_out) begin
-      if (DETECT_STATUS_RULE != 0) begin
-        detect_status_due = !rec_cut[sts_at] || now >= rec_cut_at[sts_at] + D_BYPASS;
-      end else begin
-        detect_status_due = sts_word < out_word && now >= word_out_last[sts_at] + OLD_DETECT_LAG &&
-            (!rec_cut[sts_at] || now >= rec_cut_at[sts_at] + OLD_CUT_LAG);
-      end
+      detect_status_due = !rec_cut[sts_at] || now >= rec_cut_at[sts_at] + D_BYPASS;
     end
   end
 

@@ -11,7 +11,6 @@ module acf_formal_rx #(
     parameter integer DETECT_EN = 1,
     parameter integer HISTOGRAM_EN = 1,
     parameter integer CHECK_DATA = 1,
-    parameter integer DETECT_STATUS_RULE = 1,
     parameter integer INPUT_CYCLES = 0
 ) (
     clk,
@@ -31,8 +30,6 @@ module acf_formal_rx #(
   localparam integer AGE_MAX = (1 << AGE_W) - 1;
   localparam integer F_SAT = NSYN + 1;
   localparam integer STATUS_LAG = 2;
-  localparam integer OLD_DETECT_LAG = 4;
-  localparam integer OLD_CUT_LAG = 5;
 
   input logic clk;
   input logic rx_in_valid;
@@ -366,7 +363,6 @@ module acf_formal_rx #(
   logic tag_prev_sts;
   logic tag_prev_out;
   logic tag_poison;
-  logic [AGE_W-1:0] tag_since_last;
   logic tag_pass;
   logic [AGE_W-1:0] head_age;
 
@@ -388,16 +384,13 @@ module acf_formal_rx #(
       tag_out_all <= 1'b0;
       tag_sts_seen <= 1'b0;
       tag_poison <= 1'b0;
-      tag_since_last <= '0;
     end else begin
-      if (tag_since_last != AGE_MAX) tag_since_last <= tag_since_last + 1'b1;
       if (out_tag) begin
         tag_out_count <= tag_out_next;
         if (out_index == '0) tag_poison <= rx_out_poison;
       end
       if (tag_out_all_now && !tag_out_all) begin
         tag_out_all <= 1'b1;
-        tag_since_last <= 1;
       end
       if (sts_tag) tag_sts_seen <= 1'b1;
     end
@@ -444,17 +437,11 @@ module acf_formal_rx #(
     end
   end
 
-  // Detect-only status. DETECT_STATUS_RULE 1 checks the interface
-  // specification, max(l, s_prev + 1), or max(c + D_BYPASS, l, s_prev + 1)
-  // for a cut word. 0 checks the earlier rule, l + 4, or c + 5 for a cut word.
+  // Detect-only status, by max(l, s_prev + 1), or max(c + D_BYPASS, l,
+  // s_prev + 1) for a word cut by an SOC in cycle c
   always @* begin
     if (rst_n && tag_started && tag_detect && !tag_sts_seen) begin
-      if (DETECT_STATUS_RULE != 0) begin
-        assert (!(tag_out_all_now && tag_prev_sts && (!tag_cut || tag_since_cut >= D_BYPASS)) || sts_tag);
-      end else begin
-        assert (!(tag_out_all && tag_since_last >= OLD_DETECT_LAG &&
-            (!tag_cut || tag_since_cut >= OLD_CUT_LAG)) || sts_tag);
-      end
+      assert (!(tag_out_all_now && tag_prev_sts && (!tag_cut || tag_since_cut >= D_BYPASS)) || sts_tag);
     end
   end
 

@@ -3,7 +3,6 @@ order_window order bmc
 order_free order bmc
 data_window data bmc
 data_algebra data bmc
-status_new order bmc
 
 [options]
 bmc: mode bmc
@@ -11,17 +10,15 @@ order_window: depth 52
 order_free: depth 13
 data_window: depth 51
 data_algebra: depth 51
-status_new: depth 52
 
 [engines]
 bmc: abc bmc3
 
 [script]
-order_window: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
-order_free: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=0 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
-data_window: read_slang -G CHECK_DATA=1 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
-data_algebra: read_slang -G CHECK_DATA=2 -G DETECT_STATUS_RULE=0 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
-status_new: read_slang -G CHECK_DATA=0 -G DETECT_STATUS_RULE=1 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+order_window: read_slang -G CHECK_DATA=0 -G INPUT_CYCLES=4 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+order_free: read_slang -G CHECK_DATA=0 -G INPUT_CYCLES=0 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+data_window: read_slang -G CHECK_DATA=1 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
+data_algebra: read_slang -G CHECK_DATA=2 -G INPUT_CYCLES=3 --top acf_formal_rx acf_ram_1r1w.v acf_compact.v acf_ingress.v acf_syndrome.v acf_ribm.v acf_solver.v acf_chien.v acf_forney.v acf_corrector.v acf_rx.v acf_formal_rx.sv
 prep -top acf_formal_rx
 # Ordering and timing do not read the verdicts or error rows, and the data
 # properties but the algebra hold for any locator
