@@ -135,7 +135,7 @@ class Generator:
         points = GF([int(apow(self.fcr + j)) for j in range(2 * t)])
         return list(poly(points))
 
-    def add_iterated(self, t, n, kind="decode", errata=None, gap=0):
+    def add_iterated(self, t, n, kind="decode", errata=None, gap=0, lim=None):
         w = Word()
         w.iter = 1
         w.t = t
@@ -143,7 +143,10 @@ class Generator:
         w.b = (n + LANES - 1) // LANES
         w.k = w.b
         w.pad = LANES * w.b - n
-        w.lim = self.rng.randint(0, t) if kind == "decode" and self.rng.random() < 0.1 else t
+        if lim is not None:
+            w.lim = lim
+        else:
+            w.lim = self.rng.randint(0, t) if kind == "decode" and self.rng.random() < 0.1 else t
         w.kind = kind
         self.place(w, gap)
         w.slot = self.slot
@@ -443,6 +446,16 @@ def reset_in_traffic(gen, count):
     regression_words(gen, count)
 
 
+def repeated_rows(gen, count):
+    # Back-to-back t = 15 words of 16 beats with 30 erasures, 15 in beat 0 and
+    # one in each later beat: a row every cycle, with a long row in each word
+    n = 16 * LANES
+    for _ in range(count):
+        erasures = gen.rng.sample(range(LANES), 15)
+        erasures += [beat * LANES + gen.rng.randrange(LANES) for beat in range(1, 16)]
+        gen.add_iterated(T_MAX, n, errata=([], sorted(erasures)), lim=T_MAX)
+
+
 def regression_words(gen, count):
     rng = gen.rng
     for _ in range(count):
@@ -458,11 +471,13 @@ def main():
     parser.add_argument("--fcr", type=int, default=0)
     parser.add_argument("--words", type=int, default=200)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--scenario", choices=["regression", "backlog", "reset"], default="regression")
+    parser.add_argument("--scenario", choices=["regression", "backlog", "reset", "rows"], default="regression")
     args = parser.parse_args()
 
     gen = Generator(args.seed, args.fcr)
-    if args.scenario == "backlog":
+    if args.scenario == "rows":
+        repeated_rows(gen, args.words)
+    elif args.scenario == "backlog":
         backlog(gen, args.words)
     elif args.scenario == "reset":
         reset_in_traffic(gen, args.words)
