@@ -1,7 +1,7 @@
 // Forney unit. Rows of roots from the Chien unit are queued as single entries,
 // and up to four entries leave the head each cycle, across row boundaries,
 // into four lanes that form e = X^-(FCR+2t) * H / Lambda_odd in the log domain
-// with one general multiply. Each row in flight owns one of eight gather slots,
+// with one general multiply. Each row in flight owns one of sixteen gather slots,
 // and the oldest slot is written out as an error row once its last value is in.
 module acf_forney #(
     parameter integer SYM_W = 10,
@@ -46,7 +46,7 @@ module acf_forney #(
   localparam integer FQ_AW = acf_clog2(FQ_DEPTH);
   localparam integer FNY_LANES = 4;
   localparam integer GROUP_W = acf_clog2(FNY_LANES + 1);
-  localparam integer GATHER_ROWS = 8;
+  localparam integer GATHER_ROWS = 16;
   localparam integer TAG_W = acf_clog2(GATHER_ROWS);
 
   // Queue entry: root fields with first and last of row marks
@@ -123,15 +123,17 @@ module acf_forney #(
   reg [FNY_LANES*TAG_W-1:0] pick_tag;
   reg [GROUP_W-1:0] pick_count;
   reg [GROUP_W-1:0] pick_new;
+  reg [TAG_W-1:0] pick_offset;
   reg pick_open;
   reg [FQ_AW-1:0] pick_addr;
   integer pick_lane;
 
   always @* begin
-    pick_take  = {FNY_LANES{1'b0}};
+    pick_take = {FNY_LANES{1'b0}};
     pick_count = {GROUP_W{1'b0}};
-    pick_new   = {GROUP_W{1'b0}};
-    pick_open  = 1'b1;
+    pick_new = {GROUP_W{1'b0}};
+    pick_offset = {TAG_W{1'b0}};
+    pick_open = 1'b1;
     for (pick_lane = 0; pick_lane < FNY_LANES; pick_lane = pick_lane + 1) begin
       pick_addr = fq_rd_ptr_q + pick_lane[FQ_AW-1:0];
       pick_entry[pick_lane*QE_W+:QE_W] = fq_entry_q[pick_addr];
@@ -146,9 +148,12 @@ module acf_forney #(
       if (pick_open) begin
         pick_take[pick_lane] = 1'b1;
         pick_count = pick_count + 1'b1;
-        if (fq_entry_q[pick_addr][QE_FIRST]) pick_new = pick_new + 1'b1;
+        if (fq_entry_q[pick_addr][QE_FIRST]) begin
+          pick_new = pick_new + 1'b1;
+          pick_offset = pick_offset + 1'b1;
+        end
       end
-      pick_tag[pick_lane*TAG_W+:TAG_W] = gth_alloc_ptr_q + pick_new[TAG_W-1:0] - 1'b1;
+      pick_tag[pick_lane*TAG_W+:TAG_W] = gth_alloc_ptr_q + pick_offset - 1'b1;
     end
   end
 
@@ -333,7 +338,7 @@ module acf_forney #(
         gth_data_q[row_slot] <= {DATA_W{1'b0}};
       end
     end else begin
-      gth_alloc_ptr_q <= gth_alloc_ptr_q + pick_new[TAG_W-1:0];
+      gth_alloc_ptr_q <= gth_alloc_ptr_q + pick_offset;
       gth_drain_ptr_q <= gth_drain_ptr_q + {{(TAG_W - 1) {1'b0}}, gth_drain};
       gth_used_q <= gth_used_q + {{(TAG_W + 1 - GROUP_W) {1'b0}}, pick_new} -
           {{TAG_W{1'b0}}, gth_drain};
