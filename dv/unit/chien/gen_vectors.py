@@ -76,6 +76,7 @@ class Generator:
         self.reset_cycle = 0
         self.reset_length = 0
         self.short_mode = 0
+        self.timing = None
 
     def code(self, t):
         # Shortened codes are the primitive code with a shorter message
@@ -254,6 +255,22 @@ class Generator:
         w.roots = []
         self.words.append(w)
 
+    def add_passed(self, t, n, k, gap):
+        # Detect-only, cut or over-erased: no solver slot, no roots
+        w = Word()
+        w.iter = 0
+        w.t = t
+        w.n = n
+        w.b = (n + LANES - 1) // LANES
+        w.k = k
+        w.pad = LANES * w.b - n
+        w.lim = t
+        w.kind = "other"
+        w.slot = 0
+        self.place(w, gap)
+        w.roots = []
+        self.words.append(w)
+
     def place(self, w, gap):
         self.cycle += gap
         w.vts = self.cycle
@@ -333,6 +350,22 @@ class Generator:
             rows = [item for item in rows if kept(item[0], item[2])]
         return pushes, verdicts, rows
 
+    def apply_timing(self, pushes, rows):
+        # Row writes and occupancies come from the timing analysis, counted
+        # from the first push. Our own drain model must agree with it.
+        rows_expected, occupancy = self.timing
+        if len(rows_expected) != len(pushes):
+            raise SystemExit(f"timing file has {len(rows_expected)} rows, the words push {len(pushes)}")
+        origin = pushes[0][0]
+        timed = []
+        for (cycle, w, b, beat), row, (push, write) in zip(pushes, rows, rows_expected):
+            if cycle - origin != push:
+                raise SystemExit(f"row pushed at {cycle - origin}, the timing file says {push}")
+            if row[0] - origin != write:
+                raise SystemExit(f"row written at {row[0] - origin} by our model, {write} by the timing file")
+            timed.append((origin + write,) + tuple(row[1:]))
+        return timed, [(origin + c, q, g) for c, q, g in occupancy]
+
     def write(self, out):
         os.makedirs(out, exist_ok=True)
         events = []
@@ -354,6 +387,13 @@ class Generator:
             fh.write("0\n")
 
         pushes, verdicts, rows = self.expected()
+        occupancy = []
+        if self.timing is not None:
+            rows, occupancy = self.apply_timing(pushes, rows)
+        with open(os.path.join(out, "occupancy.txt"), "w") as fh:
+            for cycle, queue, gather in occupancy:
+                fh.write(f"1 {cycle} {queue} {gather}\n")
+            fh.write("0\n")
         with open(os.path.join(out, "reset.txt"), "w") as fh:
             fh.write(f"{self.reset_cycle} {self.reset_length}\n")
         with open(os.path.join(out, "pushes.txt"), "w") as fh:
@@ -446,6 +486,67 @@ def reset_in_traffic(gen, count):
     regression_words(gen, count)
 
 
+def parse_positions(field, n, line):
+    positions = [int(p) for p in field.split(",") if p]
+    if any(p < 0 or p >= n for p in positions) or len(set(positions)) != len(positions):
+        raise SystemExit(f"bad positions: {line}")
+    return positions
+
+
+def replay(gen, case):
+    # One word a line: gap n t limit mode k [err=P,...] [era=Q,...]
+    with open(case) as fh:
+        for line in fh:
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 6 or fields[4] not in ("correct", "detect"):
+                raise SystemExit(f"bad word line: {line}")
+            gap, n, t, lim = (int(v) for v in fields[:4])
+            k = int(fields[5])
+            errors = []
+            erasures = []
+            for field in fields[6:]:
+                if field.startswith("err="):
+                    errors = parse_positions(field[4:], n, line)
+                elif field.startswith("era="):
+                    erasures = parse_positions(field[4:], n, line)
+                else:
+                    raise SystemExit(f"bad word line: {line}")
+            beats = (n + LANES - 1) // LANES
+            if not (1 <= t <= T_MAX and 0 <= lim <= t and beats >= t + 1 and n <= N_MAX and 1 <= k <= beats):
+                raise SystemExit(f"illegal code: {line}")
+            iterated = fields[4] == "correct" and k == beats and len(erasures) <= 2 * t
+            if iterated and 2 * len(errors) + len(erasures) > 2 * lim:
+                raise SystemExit(f"word beyond its limit: {line}")
+            if iterated:
+                gen.add_iterated(t, n, errata=(errors, erasures), gap=gap, lim=lim)
+            else:
+                gen.add_passed(t, n, k, gap)
+
+
+def read_timing(path):
+    rows = []
+    occupancy = []
+    with open(path) as fh:
+        for line in fh:
+            fields = line.split("#")[0].split()
+            if not fields:
+                continue
+            if fields[0] == "row" and len(fields) == 4:
+                if int(fields[1]) != len(rows):
+                    raise SystemExit(f"rows out of order in {path}: {line.strip()}")
+                rows.append((int(fields[2]), int(fields[3])))
+            elif fields[0] == "occupancy" and len(fields) == 4:
+                occupancy.append(tuple(int(v) for v in fields[1:]))
+            else:
+                raise SystemExit(f"cannot parse {path}: {line.strip()}")
+    if not rows or not occupancy:
+        raise SystemExit(f"{path} has no rows or no occupancies")
+    return rows, occupancy
+
+
 def repeated_rows(gen, count):
     # Back-to-back t = 15 words of 16 beats with 30 erasures, 15 in beat 0 and
     # one in each later beat: a row every cycle, with a long row in each word
@@ -471,11 +572,21 @@ def main():
     parser.add_argument("--fcr", type=int, default=0)
     parser.add_argument("--words", type=int, default=200)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--scenario", choices=["regression", "backlog", "reset", "rows"], default="regression")
+    parser.add_argument(
+        "--scenario", choices=["regression", "backlog", "reset", "replay", "rows"], default="regression"
+    )
+    parser.add_argument("--case", help="word file to replay")
+    parser.add_argument("--timing", help="row writes and occupancies expected for the word file")
     args = parser.parse_args()
 
     gen = Generator(args.seed, args.fcr)
-    if args.scenario == "rows":
+    if args.scenario == "replay":
+        if not args.case:
+            parser.error("--scenario=replay needs --case")
+        replay(gen, args.case)
+        if args.timing:
+            gen.timing = read_timing(args.timing)
+    elif args.scenario == "rows":
         repeated_rows(gen, args.words)
     elif args.scenario == "backlog":
         backlog(gen, args.words)

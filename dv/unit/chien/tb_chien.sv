@@ -121,6 +121,11 @@ module tb_chien;
   reg [DATA_W-1:0] row_data[MAX_EXPECT];
   integer row_total;
 
+  integer occ_cycle[MAX_EXPECT];
+  integer occ_queue[MAX_EXPECT];
+  integer occ_gather[MAX_EXPECT];
+  integer occ_total;
+
   string vector_dir;
   integer last_cycle;
   integer reset_cycle;
@@ -244,6 +249,19 @@ module tb_chien;
     end
     $fclose(fd);
 
+    // Forney occupancies expected by the timing analysis, for replayed words
+    fd = open_vectors("occupancy.txt");
+    occ_total = 0;
+    while (next_int(
+        fd
+    ) != KIND_END) begin
+      occ_cycle[occ_total] = next_int(fd);
+      occ_queue[occ_total] = next_int(fd);
+      occ_gather[occ_total] = next_int(fd);
+      occ_total++;
+    end
+    $fclose(fd);
+
     fd = open_vectors("reset.txt");
     reset_cycle = next_int(fd);
     reset_length = next_int(fd);
@@ -260,6 +278,7 @@ module tb_chien;
   integer push_next;
   integer vrd_next;
   integer row_next;
+  integer occ_next;
   integer failures;
   integer checks;
   integer failed_checks;
@@ -366,6 +385,19 @@ module tb_chien;
     row_next++;
   endtask
 
+  task automatic check_occupancy();
+    checks++;
+    if (u_forney.fq_count_q != occ_queue[occ_next] || u_forney.gth_used_q != occ_gather[occ_next])
+      fail($sformatf(
+           "Forney queue %0d and gather rows %0d, expected %0d and %0d",
+           u_forney.fq_count_q,
+           u_forney.gth_used_q,
+           occ_queue[occ_next],
+           occ_gather[occ_next]
+           ));
+    occ_next++;
+  endtask
+
   // Anything expected before this cycle and not seen is missing
   task automatic check_missing();
     if (push_next < push_total && push_cycle[push_next] < cycle) begin
@@ -406,6 +438,7 @@ module tb_chien;
       if (chn_fq_push) check_push();
       if (chn_vrd_valid) check_verdict();
       if (fny_err_wr) check_row();
+      if (occ_next < occ_total && occ_cycle[occ_next] == cycle) check_occupancy();
       if (failures != failures_before) failed_checks++;
 
       if (chn_lb_rd_en) begin
@@ -445,6 +478,7 @@ module tb_chien;
     push_next = 0;
     vrd_next = 0;
     row_next = 0;
+    occ_next = 0;
     failures = 0;
     checks = 0;
     failed_checks = 0;
@@ -464,15 +498,18 @@ module tb_chien;
     running = 1'b1;
     wait (cycle == last_cycle);
     @(negedge clk);
-    if (push_next != push_total || vrd_next != vrd_total || row_next != row_total)
+    if (push_next != push_total || vrd_next != vrd_total || row_next != row_total ||
+        occ_next != occ_total)
       fail($sformatf(
-           "seen %0d/%0d pushes, %0d/%0d verdicts, %0d/%0d rows",
+           "seen %0d/%0d pushes, %0d/%0d verdicts, %0d/%0d rows, %0d/%0d occupancies",
            push_next,
            push_total,
            vrd_next,
            vrd_total,
            row_next,
-           row_total
+           row_total,
+           occ_next,
+           occ_total
            ));
     if (checks == 0) fail("nothing checked");
     $display("tb_chien: %0d verdicts, %0d pushes, %0d error rows, least row slack %0d", vrd_total,
