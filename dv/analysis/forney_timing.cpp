@@ -63,6 +63,8 @@ const int kPickToComplete = 5;
 const int kChienOffset = 66;
 const int kChienPush = 4;
 const int kReadLead = 2;
+const int kSynDelay = 4;
+const int kScheduleDepth = 64;
 const int kGatherMax = 32;
 
 struct Options {
@@ -516,6 +518,59 @@ bool write_cases(const Options &options, const std::vector<Segment> &segments, i
   return true;
 }
 
+// The search schedules each row at its push, the cycle model steps the
+// registers. On random legal sequences both must give the same row writes,
+// and the search's queue figure must never be below the cycle model's.
+bool cross_check(int gather, int sequences) {
+  uint64_t seed = 12345;
+  auto draw = [&](int range) {
+    seed = seed * 6364136223846793005ULL + 1442695040888963407ULL;
+    return static_cast<int>((seed >> 33) % static_cast<uint64_t>(range));
+  };
+  for (int sequence = 0; sequence < sequences; sequence++) {
+    std::vector<Cycle> cycles;
+    while (cycles.size() < 300) {
+      if (draw(4) == 0) {
+        for (int idle = draw(6); idle > 0; idle--) cycles.push_back({0, 0});
+        continue;
+      }
+      int beats = 2 + draw(kBeatsMax - 1);
+      std::vector<int> roots(beats, 0);
+      int budget = word_budget(beats) - draw(3);
+      int spread = 1 + draw(beats);
+      for (int root = 0; root < budget; root++) roots[draw(spread) * (beats - 1) / spread]++;
+      if (draw(2)) std::reverse(roots.begin(), roots.end());
+      for (int beat = 0; beat < beats; beat++)
+        cycles.push_back({roots[beat], beat == 0 ? beats : 0});
+    }
+    Trace trace = replay(cycles, gather);
+    State state{};
+    for (int i = 0; i < kGatherMax; i++) state.drain[i] = -1;
+    size_t row = 0;
+    for (size_t now = 0; now < cycles.size(); now++) {
+      int bound = -1;
+      if (cycles[now].push > 0) {
+        PushResult pushed = schedule_row(state, gather, cycles[now].push);
+        bound = pushed.front - kForneyLanes;
+        if (static_cast<int>(now) + pushed.write_cycle != trace.write_cycle[row]) {
+          std::printf("forney_timing: row %zu of random sequence %d written in %d by the search, "
+                      "%d by the cycle model\n", row, sequence,
+                      static_cast<int>(now) + pushed.write_cycle, trace.write_cycle[row]);
+          return false;
+        }
+        row++;
+      }
+      if (bound >= 0 && bound < trace.queue[now + 1]) {
+        std::printf("forney_timing: queue %d in the cycle model above the search's %d\n",
+                    trace.queue[now + 1], bound);
+        return false;
+      }
+      advance(state, gather);
+    }
+  }
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -551,9 +606,13 @@ int main(int argc, char **argv) {
   }
   const int deadline = options.latency - kReadLead - 1 - kChienOffset - kChienPush;
 
+  const int random_sequences = 2000;
+  if (!cross_check(options.gather, random_sequences)) return 1;
+
   SearchResult result = search(options);
   std::printf("forney_timing: %d gather rows, LATENCY %d, row due %d cycles after its push\n",
               options.gather, options.latency, deadline);
+  std::printf("  search and cycle model agree on %d random sequences\n", random_sequences);
   std::printf("  states explored %ld, kept %ld\n", result.states, result.kept);
 
   std::vector<Segment> segments;
@@ -608,6 +667,16 @@ int main(int argc, char **argv) {
     }
     if (!write_cases(options, segments, deadline)) return 1;
   }
+
+  // Chien schedule. An iterated word of B beats ending in E = V + B - 1 is
+  // in the schedule from its record (counted from E + SYN_DELAY + 1) to its
+  // read in V + K_CHIEN. Words held in one cycle start at least B apart, so
+  // their beats add up to at most K_CHIEN - SYN_DELAY, and the shortest
+  // iterated word has two beats.
+  int schedule_peak = (kChienOffset - kSynDelay) / 2;
+  std::printf("  Chien schedule: at most %d of %d words (back-to-back 2-beat words)\n",
+              schedule_peak, kScheduleDepth);
+  if (schedule_peak > kScheduleDepth) result.fault = true;
 
   if (result.fault)
     std::printf("forney_timing: FAIL, a legal sequence writes a row late or overflows the queue\n");
