@@ -38,6 +38,12 @@ module acf_forney_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_count != '0 && gather_used < (TAG_W + 1)'(GATHER_ROWS) |-> pick_take[0]);
 
+  // The timing analysis shows that no legal sequence fills every gather row,
+  // so a pick that stops short of four entries or the queue count is a fault.
+  a_pick_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(pick_count) == ((int'(queue_count) < FNY_LANES) ? int'(queue_count) : FNY_LANES));
+
   // Gather slots
   a_gather_bound :
   assert property (@(posedge clk) disable iff (!rst_n) gather_used <= (TAG_W + 1)'(GATHER_ROWS));
@@ -61,6 +67,94 @@ module acf_forney_chk #(
         end
       end
       if (fq_push) pending.push_back(fq_row);
+    end
+  end
+
+  c_queue_48 : cover property (@(posedge clk) disable iff (!rst_n) queue_count >= 48);
+  c_gather_15 : cover property (@(posedge clk) disable iff (!rst_n) int'(gather_used) >= GATHER_ROWS - 1);
+
+  // Expected timing of replayed words (+forney_expect=FILE), counted from
+  // the first push after reset
+  string expect_file;
+  int expect_queue[$];
+  int expect_gather[$];
+  int expect_push[$];
+  int expect_write[$];
+  int origin = -1;
+  int rel_cycle = 0;
+  int next_push = 0;
+  int next_write = 0;
+  int timing_checks = 0;
+
+  initial begin
+    if ($value$plusargs("forney_expect=%s", expect_file)) begin
+      int fd;
+      string line;
+      string kind;
+      int first;
+      int second;
+      int third;
+      fd = $fopen(expect_file, "r");
+      if (fd == 0) $fatal(1, "acf_forney_chk: cannot open %s", expect_file);
+      while ($fgets(line, fd)) begin
+        if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+        if ($sscanf(line, "%s %d %d %d", kind, first, second, third) != 4)
+          $fatal(1, "acf_forney_chk: cannot parse %s: %s", expect_file, line);
+        if (kind == "row" && first == expect_push.size()) begin
+          expect_push.push_back(second);
+          expect_write.push_back(third);
+        end else if (kind == "occupancy" && first == expect_queue.size()) begin
+          expect_queue.push_back(second);
+          expect_gather.push_back(third);
+        end else begin
+          $fatal(1, "acf_forney_chk: cannot parse %s: %s", expect_file, line);
+        end
+      end
+      $fclose(fd);
+      if (expect_push.size() == 0 || expect_queue.size() == 0)
+        $fatal(1, "acf_forney_chk: no rows or occupancies in %s", expect_file);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && expect_push.size() != 0) begin
+      if (origin < 0 && fq_push) origin = 0;
+      if (origin >= 0) begin
+        if (rel_cycle < expect_queue.size()) begin
+          a_expect_occupancy :
+          assert (int'(queue_count) == expect_queue[rel_cycle] &&
+                  int'(gather_used) == expect_gather[rel_cycle])
+          else
+            $error("Forney cycle %0d: queue %0d, gather %0d, expected %0d, %0d", rel_cycle,
+                   queue_count, gather_used, expect_queue[rel_cycle], expect_gather[rel_cycle]);
+          timing_checks++;
+        end
+        if (fq_push) begin
+          a_expect_push :
+          assert (next_push < expect_push.size() && expect_push[next_push] == rel_cycle)
+          else $error("Forney cycle %0d: push %0d not expected then", rel_cycle, next_push);
+          next_push++;
+        end
+        if (err_wr) begin
+          a_expect_write :
+          assert (next_write < expect_write.size() && expect_write[next_write] == rel_cycle)
+          else $error("Forney cycle %0d: row %0d written, not expected then", rel_cycle, next_write);
+          next_write++;
+          timing_checks++;
+        end
+        rel_cycle++;
+      end
+    end
+  end
+
+  final begin
+    if (expect_push.size() != 0) begin
+      if (next_push != expect_push.size() || next_write != expect_write.size() ||
+          rel_cycle < expect_queue.size())
+        $error("acf_forney_chk: %0d of %0d pushes, %0d of %0d rows, %0d of %0d cycles seen",
+               next_push, expect_push.size(), next_write, expect_write.size(), rel_cycle,
+               expect_queue.size());
+      $display("acf_forney_chk: %0d timing checks against %s", timing_checks, expect_file);
     end
   end
 
