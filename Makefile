@@ -375,3 +375,22 @@ clean:
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(BUILD)/synth $(BUILD)/mutants
 
 FORCE:
+
+# Forney timing: exhaustive search over every legal root sequence, then a
+# check that the replayed worst sequences in dv/tests/cases are up to date
+ANALYSIS_DIR := $(BUILD)/analysis
+CASES_DIR := dv/tests/cases
+
+.PHONY: timing-forney
+
+timing-forney:
+	@mkdir -p $(ANALYSIS_DIR)
+	@$(CXX) -O2 -std=c++17 -Wall -o $(ANALYSIS_DIR)/forney_timing dv/analysis/forney_timing.cpp
+	@start=$$SECONDS; \
+	$(ANALYSIS_DIR)/forney_timing --words $(ANALYSIS_DIR)/forney_worst.words \
+	  --expect $(ANALYSIS_DIR)/forney_worst.expect; \
+	echo "timing-forney: search in $$((SECONDS - start)) s"
+	@for file in forney_worst.words forney_worst.expect; do \
+	  cmp -s $(ANALYSIS_DIR)/$$file $(CASES_DIR)/$$file || { \
+	    echo "timing-forney: $(CASES_DIR)/$$file differs from $(ANALYSIS_DIR)/$$file"; exit 1; }; \
+	done
