@@ -23,7 +23,7 @@ acf_solver     16-word input queue, two engines issued in order, locator
 acf_ribm       one inversionless reformulated Berlekamp-Massey engine
 acf_chien      locator and evaluator at LANES positions per beat, roots
                compacted into the Forney queue, root count check
-acf_forney     64-entry queue, four lanes, eight gather rows, error rows
+acf_forney     64-entry queue, four lanes, sixteen gather rows, error rows
 acf_corrector  delay and error buffers, word schedule, output and status
 acf_rx         the receive path, ingress through corrector, as one module
 acf_encoder    systematic encoder with its own schedule and buffer
@@ -169,16 +169,14 @@ the end of the word sends ``chn_vrd_*`` with
 ``ok = written && OK && roots == L``.
 
 Forney: drains up to four entries per cycle in queue order, across row
-boundaries. Each row in flight holds one of eight gather rows, where the
+boundaries. Each row in flight holds one of sixteen gather rows, where the
 values are placed at their lanes, and the oldest finished row is written,
-once, in order and at most one row per cycle (``fny_err_*``). The lanes wait
-when all gather rows are busy. Rows without roots are not written. A row of
-up to four roots pushed in cycle P is written in P + 7, and the worst case of
-60 roots in two back-to-back beats is written two cycles before its
-deadline. Taking entries of one row only per cycle would be simpler, but a
-word whose roots are spread over many beats (for example 30 erasures in rows
-of 1, 1, ..., 2, 2, 5, 5, 5) then needs more cycles than it has beats, and
-back-to-back words fall behind.
+once, in order and at most one row per cycle (``fny_err_*``). The pick stops
+at the first entry of a row when all gather rows are busy. Rows without roots
+are not written. Taking entries of one row only per cycle would be simpler,
+but a word whose roots are spread over many beats (for example 30 erasures in
+rows of 1, 1, ..., 2, 2, 5, 5, 5) then needs more cycles than it has beats,
+and back-to-back words fall behind.
 
 Chien pushes the roots of beat b at exactly V + K_CHIEN + b + 4 and sends the
 verdict two cycles after the last push. It pushes nothing for a word whose
@@ -208,3 +206,67 @@ complete word ends at least two cycles later, so the tail is never
 overwritten early. Buffer reads start two cycles before each output beat, and
 beat b of a word leaves at V + ENC_LATENCY + b. ``enc_code_take`` is asserted
 in the SOC's own port cycle, as on the receive side.
+
+Forney timing
+-------------
+
+A row pushed in cycle P must be written by P + 22, one cycle before the
+corrector reads it at ``V + LATENCY + b - READ_LEAD`` = P + 23. Its path
+through the unit is fixed by the rows ahead of it:
+
+============================== ===========================================
+Step                           Cycle
+============================== ===========================================
+push                           P
+entries can be picked          from P + 1, after every older entry
+pick                           up to four entries per cycle, the first
+                               entry of a row only while fewer than 16
+                               rows are in flight
+row complete in its gather row pick of its last entry + 5
+drain                          the first cycle in which the row is complete
+                               and every older row has drained
+error row write                drain + 1
+============================== ===========================================
+
+So a row of up to four roots pushed in cycle P with the unit empty is written
+in P + 7. The error buffer takes one row per cycle, and Chien can push a row in
+every cycle for as long as words keep coming, because every legal code allows
+a root in every beat. The unit therefore has no spare row bandwidth, and a
+delay that one row picks up passes to every row behind it until a beat without
+roots comes by. With eight gather rows a row that needed four pick cycles while
+eight rows were in flight delayed every later row by a cycle, and back-to-back
+t = 15, n = 512 words with 15 erasures in beat 0 and one in each later beat
+fell a cycle behind per word. Sixteen gather rows are enough that the pick is
+never held.
+
+``make timing-forney`` builds ``dv/analysis/forney_timing.cpp`` and searches
+every legal sequence of root patterns: words back to back or with gaps, t from
+1 to 15, B from t + 1 to 17, any spread of up to 2t roots over the beats, with
+cut, detect-only and non-iterated words as idle cycles. The search state is the
+next free pick position, the drain cycles of the last 16 rows and the word in
+progress. This is exact because older rows never wait for younger ones, and a
+dominance rule keeps it small. The program replays each worst sequence in a
+register-level model of the unit and fails on a late row or a queue overflow.
+It runs in about 10 seconds. The worst cases are:
+
+======================== ======== ======= ==================================
+Figure                   Worst    Limit   Sequence
+======================== ======== ======= ==================================
+Forney queue             56       64      30 roots in the last beat of a
+                                          16-beat word, 30 in the first beat
+                                          of the next
+Gather rows in use       15       16      a 30-root row, then 15 roots in
+                                          beat 0 and one in each later beat
+Held picks               none             all gather rows are never busy
+                                          at once
+Error row margin         2 cycles 0       28 roots in the last beat of a
+                                          15-beat word, 30 in the first beat
+                                          of the next
+Chien schedule           31 words 64      back-to-back 2-beat words
+======================== ======== ======= ==================================
+
+The sequences are kept in ``dv/tests/cases/forney_worst.words``, with the
+queue and gather occupancy of every cycle and the write cycle of every row in
+``forney_worst.expect``. The Chien unit test ``chien_forney_worst`` replays
+them and compares the RTL with the expected file cycle by cycle, and the
+Forney checker does the same at top level when given ``+forney_expect=``.
