@@ -1,51 +1,10 @@
-// Worst-case Forney queue, gather-row and error-row timing over every legal
-// sequence of root patterns, by an exhaustive search of the Forney timing
-// state. Build with g++ -O2 -std=c++17.
-//
-// We follow the RTL cycle by cycle. Chien pushes the roots of beat b of an
-// iterated word in cycle P = V + K_CHIEN + b + CHIEN_PUSH, one push per beat
-// with roots, and they can be picked from P + 1. The pick takes up to four
-// entries per cycle in queue order and stops at the first entry of a row
-// when every gather row is in use. A row whose last entry is picked in
-// cycle c is complete in c + 5, the oldest row drains in the first cycle
-// in which it is complete and older rows have drained (one row per cycle),
-// and the error row is written one cycle after its drain. The corrector
-// reads the row of beat b in V + LATENCY + b - READ_LEAD, and the write must
-// come at least one cycle earlier, so a row pushed in P is due by P + 22.
-//
-// The input is a sequence of words and idle cycles. Cut, detect-only and
-// non-iterated words push nothing and count as idle cycles. A word of B beats
-// (2 <= B <= 17) is legal with t <= B - 1, and its locator has at most
-// L <= 2t roots, whatever its verdict, because Chien pushes nothing unless
-// deg Lambda = L. Any distribution of up to 2 min(15, B - 1) roots over its
-// beats is possible (erasures alone place them anywhere), and the pad lanes
-// limit nothing, because n = 32 B gives 32 valid lanes in every beat.
-//
-// State. Earlier rows are never delayed by later ones: the queue is drained
-// in order, and a row waits for gather rows held by older rows only. So when
-// a row is pushed its whole schedule is fixed, and we compute it at once.
-// What a new row sees of the past is then only:
-//   front  the next free pick position, 4 * cycle + lane, relative to now
-//   drain  the drain cycles of the last GATHER rows, relative to now (-1
-//          once drained, because a drained row constrains nothing)
-// together with the word in progress (beats left, roots left). The queue
-// occupancy after a push is at most front - 4, exactly so when no pick
-// between now and the front is held by full gather rows, which the search
-// counts. The explicit cycle model below replays every witness to give exact
-// occupancies.
-//
-// Dominance. A later front, later drains or more roots left in the same
-// word position can only make every future row later and the queue fuller:
-// all future pick and drain times are maxima of sums of these values. So a
-// state is dropped when a kept state with the same beats left is at least as
-// large in all of them, and the search still covers every legal sequence.
+// Exhaustive search of Forney queue, gather-row and error-row timing.
 
 #include <algorithm>
 #include <cstddef>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <string>
 #include <unordered_set>
@@ -53,7 +12,7 @@
 
 namespace {
 
-// Design figures
+// Design figures of the default build
 const int kLanes = 32;
 const int kTMax = 15;
 const int kBeatsMax = 17;
@@ -73,11 +32,32 @@ struct Options {
   bool stop_on_fault = false;
   std::string words_out;
   std::string expect_out;
-  std::string late_out;
-  int late_words = 0;
 };
 
+// The input is a sequence of words and idle cycles. Cut, detect-only and
+// non-iterated words push nothing and count as idle cycles, and so does a gap
+// inside a word, which only moves its virtual start. A word of B beats
+// (2 <= B <= 17) is legal with t <= B - 1, and its locator has at most
+// L <= 2t roots whatever its verdict: Chien pushes nothing unless
+// deg Lambda = L and 2L - F <= 2 limit with F <= 2t, and a locator of degree
+// L has at most L roots. Any spread of up to
+// 2 min(15, B - 1) roots over the beats can be reached, erasures alone place
+// them anywhere, and the pad lanes limit nothing because n = 32 B leaves 32
+// valid lanes in every beat. A smaller t, limit or n only removes patterns.
 int word_budget(int beats) { return 2 * std::min(kTMax, beats - 1); }
+
+// State. Earlier rows are never delayed by later ones: the queue is drained
+// in order, and a row waits only for gather rows held by older rows. So the
+// whole schedule of a row is fixed when it is pushed, and we compute it then.
+// All that a new row sees of the past is:
+//   front  the next free pick position, 4 * cycle + lane, relative to now
+//   drain  the drain cycles of the last GATHER rows, relative to now, or -1
+//          once drained, because a drained row constrains nothing
+// together with the word in progress (beats left, roots left). The queue
+// count after a push is at most front - 4, and exactly that when no pick
+// between now and the front is held by full gather rows, which the search
+// counts. The cycle model further down replays every witness to give exact
+// occupancies.
 
 struct State {
   int8_t beats_left;
@@ -101,6 +81,19 @@ struct PushResult {
   int gather_used;
 };
 
+// Chien pushes the roots of beat b of an iterated word in cycle
+// P = V + K_CHIEN + b + CHIEN_PUSH, one push per beat with roots, and they can
+// be picked from P + 1. The pick takes up to four entries per cycle in queue
+// order. It stops at the first entry of a row when the rows in use plus those
+// opened earlier in the cycle reach GATHER. For row r that count is r - 1 minus
+// the rows drained before the cycle, so row r opens only after row r - GATHER
+// has drained. A row whose last entry is picked in cycle c is complete in
+// c + 5, it drains in the first cycle in which it is complete and every older
+// row has drained, and the error row is written in the next cycle. The
+// corrector reads the row of beat b in V + LATENCY + b - READ_LEAD, and the
+// write must come at least one cycle earlier, so a row pushed in P is due by
+// P + 22 at LATENCY = 95.
+//
 // Schedule a row of `count` roots pushed in cycle 0
 PushResult schedule_row(State &state, int gather, int count) {
   PushResult result;
@@ -128,6 +121,14 @@ void advance(State &state, int gather) {
   for (int i = 0; i < gather; i++) state.drain[i] = std::max(-1, state.drain[i] - 1);
 }
 
+// Dominance. Every future pick and drain cycle is a maximum of sums of the
+// front, the drains and the push cycles, so a later front or later drains can
+// only make every future row later and the queue fuller. More roots left at
+// the same beats left allow every continuation that fewer roots allow. So a
+// state is dropped when a kept state with the same beats left is at least as
+// large in all three, and the search still covers every legal sequence.
+// Different beats left are not compared, because neither a shorter nor a
+// longer rest of the word allows every continuation of the other.
 bool covers(const State &big, const State &small, int gather) {
   if (big.roots_left < small.roots_left || big.front < small.front) return false;
   for (int i = 0; i < gather; i++)
