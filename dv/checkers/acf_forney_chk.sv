@@ -70,8 +70,10 @@ module acf_forney_chk #(
     end
   end
 
-  c_queue_48 : cover property (@(posedge clk) disable iff (!rst_n) queue_count >= 48);
-  c_gather_15 : cover property (@(posedge clk) disable iff (!rst_n) int'(gather_used) >= GATHER_ROWS - 1);
+  c_queue_48 :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count >= 48);
+  c_gather_15 :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(gather_used) >= GATHER_ROWS - 1);
 
   // Expected timing of replayed words (+forney_expect=FILE), counted from
   // the first push after reset
@@ -80,7 +82,7 @@ module acf_forney_chk #(
   int expect_gather[$];
   int expect_push[$];
   int expect_write[$];
-  int origin = -1;
+  bit started = 1'b0;
   int rel_cycle = 0;
   int next_push = 0;
   int next_write = 0;
@@ -96,7 +98,9 @@ module acf_forney_chk #(
       int third;
       fd = $fopen(expect_file, "r");
       if (fd == 0) $fatal(1, "acf_forney_chk: cannot open %s", expect_file);
-      while ($fgets(line, fd)) begin
+      while ($fgets(
+          line, fd
+      )) begin
         if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
         if ($sscanf(line, "%s %d %d %d", kind, first, second, third) != 4)
           $fatal(1, "acf_forney_chk: cannot parse %s: %s", expect_file, line);
@@ -118,15 +122,21 @@ module acf_forney_chk #(
 
   always @(posedge clk) begin
     if (rst_n && expect_push.size() != 0) begin
-      if (origin < 0 && fq_push) origin = 0;
-      if (origin >= 0) begin
+      if (fq_push) started = 1'b1;
+      if (started) begin
         if (rel_cycle < expect_queue.size()) begin
           a_expect_occupancy :
           assert (int'(queue_count) == expect_queue[rel_cycle] &&
                   int'(gather_used) == expect_gather[rel_cycle])
           else
-            $error("Forney cycle %0d: queue %0d, gather %0d, expected %0d, %0d", rel_cycle,
-                   queue_count, gather_used, expect_queue[rel_cycle], expect_gather[rel_cycle]);
+            $error(
+                "Forney cycle %0d: queue %0d, gather %0d, expected %0d, %0d",
+                rel_cycle,
+                queue_count,
+                gather_used,
+                expect_queue[rel_cycle],
+                expect_gather[rel_cycle]
+            );
           timing_checks++;
         end
         if (fq_push) begin
@@ -138,7 +148,8 @@ module acf_forney_chk #(
         if (err_wr) begin
           a_expect_write :
           assert (next_write < expect_write.size() && expect_write[next_write] == rel_cycle)
-          else $error("Forney cycle %0d: row %0d written, not expected then", rel_cycle, next_write);
+          else
+            $error("Forney cycle %0d: row %0d written, not expected then", rel_cycle, next_write);
           next_write++;
           timing_checks++;
         end
@@ -151,9 +162,15 @@ module acf_forney_chk #(
     if (expect_push.size() != 0) begin
       if (next_push != expect_push.size() || next_write != expect_write.size() ||
           rel_cycle < expect_queue.size())
-        $error("acf_forney_chk: %0d of %0d pushes, %0d of %0d rows, %0d of %0d cycles seen",
-               next_push, expect_push.size(), next_write, expect_write.size(), rel_cycle,
-               expect_queue.size());
+        $error(
+            "acf_forney_chk: %0d of %0d pushes, %0d of %0d rows, %0d of %0d cycles seen",
+            next_push,
+            expect_push.size(),
+            next_write,
+            expect_write.size(),
+            rel_cycle,
+            expect_queue.size()
+        );
       $display("acf_forney_chk: %0d timing checks against %s", timing_checks, expect_file);
     end
   end

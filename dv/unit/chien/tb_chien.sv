@@ -255,8 +255,8 @@ module tb_chien;
     while (next_int(
         fd
     ) != KIND_END) begin
-      occ_cycle[occ_total] = next_int(fd);
-      occ_queue[occ_total] = next_int(fd);
+      occ_cycle[occ_total]  = next_int(fd);
+      occ_queue[occ_total]  = next_int(fd);
       occ_gather[occ_total] = next_int(fd);
       occ_total++;
     end
