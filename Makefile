@@ -381,12 +381,29 @@ clean:
 
 FORCE:
 
-# Solver timing over every legal word sequence. The worst cases it finds
-# must match the committed replay files, which it writes with --cases DIR.
-.PHONY: timing-solver
-timing-solver:
-	@mkdir -p $(BUILD)/analysis/cases
-	@$(CXX) -O2 -std=c++17 -o $(BUILD)/analysis/solver_timing dv/analysis/solver_timing.cpp
-	@$(BUILD)/analysis/solver_timing --defs rtl/include/acf_defs.vh --cases $(BUILD)/analysis/cases
-	@for file in solver_worst.words solver_worst.expect solver_worst_mixed.words solver_worst_mixed.expect; do \
-	  diff -q dv/tests/cases/$$file $(BUILD)/analysis/cases/$$file || exit 1; done
+# Timing analyses of the solver and of the Forney path over every legal
+# sequence. Each writes its worst cases, which must match the replay files
+# committed in dv/tests/cases.
+ANALYSIS_DIR := $(BUILD)/analysis
+CASES_DIR := dv/tests/cases
+TIMING_RUNS := solver forney
+TIMING_CASES.solver := solver_worst.words solver_worst.expect solver_worst_mixed.words \
+  solver_worst_mixed.expect
+TIMING_CASES.forney := forney_worst.words forney_worst.expect
+TIMING_ARGS.solver = --defs rtl/include/acf_defs.vh --cases $(ANALYSIS_DIR)/solver
+TIMING_ARGS.forney = --words $(ANALYSIS_DIR)/forney/forney_worst.words \
+  --expect $(ANALYSIS_DIR)/forney/forney_worst.expect
+
+.PHONY: timing $(addprefix timing-,$(TIMING_RUNS))
+
+timing: $(addprefix timing-,$(TIMING_RUNS))
+
+$(addprefix timing-,$(TIMING_RUNS)): timing-%:
+	@mkdir -p $(ANALYSIS_DIR)/$*
+	@$(CXX) -O2 -std=c++17 -Wall -o $(ANALYSIS_DIR)/$*_timing dv/analysis/$*_timing.cpp
+	@start=$$SECONDS; $(ANALYSIS_DIR)/$*_timing $(TIMING_ARGS.$*); \
+	echo "timing-$*: search in $$((SECONDS - start)) s"
+	@for file in $(TIMING_CASES.$*); do \
+	  cmp -s $(ANALYSIS_DIR)/$*/$$file $(CASES_DIR)/$$file || { \
+	    echo "timing-$*: $(CASES_DIR)/$$file differs from $(ANALYSIS_DIR)/$*/$$file"; exit 1; }; \
+	done
