@@ -167,11 +167,12 @@ A second reading of the plan found one more case.
 Later changes
 -------------
 
-The detect-only status change below altered the receive path after the
-first landing. It was reviewed in the same way, by a reviewer who had only
-the requirements, the change and its plan, and who worked the cases listed
-in the last row through a simulation of the receive path. The solver timing
-row records an analysis that replaced sampled figures and changed no RTL.
+Two changes altered the receive path after the first landing: the
+detect-only status (rows 16 and 17) and the Forney gather rows (rows 19 and
+20). Each was reviewed in the same way, by a reviewer who had only the
+requirements, the change and its plan, and who worked the listed cases
+through a simulation. Row 18 records an analysis that replaced sampled
+figures and changed no RTL.
 
 .. list-table::
    :header-rows: 1
@@ -226,3 +227,30 @@ row records an analysis that replaced sampled figures and changed no RTL.
        matches the search cycle for cycle on its worst sequences.
      - ``solver_worst``, ``solver_mixed`` and ``top_review_solver_worst``
        (each word's wait and write cycle against the search)
+   * - 19
+     - Back-to-back t = 15, n = 512 words with 30 erasures each, 15 in beat
+       0 and one in each of beats 1 to 15. With eight gather rows a row
+       that needs four pick cycles while eight rows are in flight delays
+       every later row by a cycle, and Chien can push a row in every cycle,
+       so the delay never recovers. After about 20 words error rows were
+       written 7 cycles after the corrector read them, and words left
+       marked corrected without their correction. Serious.
+     - Sixteen gather rows. An exhaustive search of the Forney timing over
+       every legal sequence of root patterns (``make timing-forney``) finds
+       a peak queue of 56 of 64 and a least error-row margin of 2 cycles.
+     - ``chien_forney_rows`` (fails with eight rows), ``chien_forney_worst``
+       and ``top_review_forney_worst`` (queue, gather rows and row write
+       cycles against the search)
+   * - 20
+     - Review of row 19: a row still late, a queue overflow or a tag alias
+       with 4-bit tags. Worked cases: two 30-root rows at a word boundary,
+       a 300,000-sequence random search weighted to the worst patterns, and
+       the pick and drain pointers across their wrap. No fault was found.
+       The search's dominance rule is exact for the queue and the margin
+       but not for the rows in flight, so the gather figure is the worst
+       found rather than a bound. A late row would still leave its word
+       unpoisoned. Minor.
+     - The microarchitecture page says which figures are bounds. No late
+       row can occur by the search, so no check on late rows was added.
+     - ``chien_forney_worst`` and the Forney checker's row deadline
+       assertion in every test
