@@ -136,7 +136,7 @@ Found in design
        the sixth word on the error rows are up to 21 cycles late, so wrong
        data would leave marked corrected.
      - The lanes take up to four entries per cycle across rows, with eight
-       gather rows and in-order row writes.
+       gather rows (sixteen since row 19) and in-order row writes.
      - ``chien_backlog`` unit test
 
 Second review
