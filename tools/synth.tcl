@@ -78,6 +78,8 @@ set resets [optional SYN_RESET {}]
 set extra_params [optional SYN_PARAMS {}]
 set effort [optional SYN_EFFORT medium]
 set paths [optional SYN_PATHS 10]
+set stages [optional SYN_STAGES {}]
+set same_polarity [optional SYN_SAME_POLARITY 0]
 
 file mkdir $out_dir
 set_thread_count [optional SYN_THREADS 1]
@@ -111,8 +113,19 @@ if {$resets ne ""} {
   set_reset_inputs $resets
 }
 
+# For equivalence, registers keep the polarity of the source and the inner
+# stages are written as hints for the checker. Neither changes what the
+# netlist computes.
+if {$same_polarity} {
+  set_design_rules -same_polarity
+}
+
 read_sdc $sdc
-synthesize -effort $effort
+if {$stages ne ""} {
+  synthesize -effort $effort -stages $stages
+} else {
+  synthesize -effort $effort
+}
 
 # Results
 report_results > $out_dir/results.txt

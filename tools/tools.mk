@@ -32,6 +32,11 @@ SYN_RUN = SYN_FLIST=$(1) SYN_TOP=$(2) SYN_SDC=$(3) SYN_OUT=$(4) \
   SYN_EFFORT=$(SYN_EFFORT) SYN_THREADS=$(JOBS) \
   $(GATESYN) $(TOOLS_DIR)/synth.tcl
 
+# $(call SYN_RUN_STAGED,file list,top,constraints,output folder,stages folder)
+# For equivalence: registers keep their polarity and the inner stages are
+# written as hints for the checker.
+SYN_RUN_STAGED = SYN_STAGES=$(abspath $(5)) SYN_SAME_POLARITY=1 $(call SYN_RUN,$(1),$(2),$(3),$(4))
+
 # $(call STA_RUN,netlist,top,constraints,output folder)
 # SYN_PLACE=1 times after a quick placement and repair (syn/sta.tcl)
 SYN_PLACE ?=
@@ -45,3 +50,59 @@ STA_RUN = STA_NETLIST=$(1) STA_TOP=$(2) STA_SDC=$(3) STA_OUT=$(4) \
 # Versions, for the build log
 TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; \
   $(LAYPNR) -version; $(EQCHECK) --version
+
+# Layout and equivalence
+# The stock layout flow runs on the router from the netlist of synthesis.
+# The flow would run synthesis again on every call, so the netlist and
+# constraints are put in its results folder beforehand and make is told
+# (-o) that they are up to date.
+LAYOUT_PLATFORM := asap7
+LAYOUT_FLOW = $(FLOW_HOME)/Makefile
+layout_results = $(abspath $(2))/results/$(LAYOUT_PLATFORM)/$(1)/base
+
+# $(call LAYOUT_RUN,config,unit,netlist,constraints,work folder,cores,prefix)
+# The prefix (a time limit, say) goes before the flow's make.
+LAYOUT_RUN = mkdir -p $(call layout_results,$(2),$(5)) && \
+  cp $(3) $(call layout_results,$(2),$(5))/1_2_yosys.v && \
+  cp $(4) $(call layout_results,$(2),$(5))/1_2_yosys.sdc && \
+  MAKEFLAGS= $(7) $(MAKE) -f $(LAYOUT_FLOW) DESIGN_CONFIG=$(abspath $(1)) \
+    PNR_UNIT=$(2) PNR_NETLIST=$(abspath $(3)) WORK_HOME=$(abspath $(5)) \
+    NUM_CORES=$(6) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+    -o $(call layout_results,$(2),$(5))/1_2_yosys.v \
+    -o $(call layout_results,$(2),$(5))/1_2_yosys.sdc
+
+# Routed netlist, reports and route log of a unit in its work folder
+layout_netlist = $(call layout_results,$(1),$(2))/6_final.v
+layout_reports = $(abspath $(2))/reports/$(LAYOUT_PLATFORM)/$(1)/base
+layout_logs = $(abspath $(2))/logs/$(LAYOUT_PLATFORM)/$(1)/base
+
+# $(call EQ_REF,file list,top,output file): the RTL as the equivalence
+# reference, with the register-file macro kept as a box
+EQ_REF = $(GATESYN) ref --top $(2) -F $(1) $(addprefix --lib ,$(MACRO_LIBS)) \
+  --ignore-assertions -o $(3) --findings $(3).findings
+
+# $(call EQ_JOB,top,wall budget in s): the job file, on standard output.
+# The checker refuses inputs in the folder it runs in, so reference, routed
+# netlist and synthesis stages lie in in/ below it. Synthesis may merge or
+# drop registers, so they are compared as free registers (mode replace), with
+# the stages as hints. Cells are read at the slow corner, macros at their pins.
+eq_quote = [$(subst $(eq_space),$(eq_comma) ,$(foreach word,$(1),'$(word)'))]
+eq_space := $(subst ,, )
+eq_comma := ,
+EQ_JOB = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: $(call eq_quote,$(SLOW_LIBS) $(MACRO_LIBS))" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: $(2)" \
+  "log_file: eqcheck.log"
+
+# $(call EQ_RUN,folder,prefix): exits 0 only when the netlist is proved equal
+EQ_RUN = cd $(1) && $(2) $(EQCHECK) --config job.yaml
