@@ -22,6 +22,7 @@ RESET_PORT := rst_n
 
 include syn/asap7.mk
 include tools/tools.mk
+include syn/pnr.mk
 
 .PHONY: ci lint test elab synth mutants formal coverage tools-versions clean help
 
