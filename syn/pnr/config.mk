@@ -20,6 +20,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
