@@ -67,3 +67,12 @@ foreach corner $::env(CORNERS) {
       > $::env(REPORTS_DIR)/signoff_${corner}_${check}.txt
   }
 }
+
+# Hold at the macros' inputs, where the macro asks for more than a flop's
+# clock-to-output at the fast corner
+set macro_cells [get_cells -quiet -filter "ref_name == fakeregfile_128x64" *]
+if {[llength $macro_cells] > 0} {
+  report_checks -path_delay min -corner BC -group_path_count 3 -digits 1 \
+    -to [get_pins -of_objects $macro_cells -filter "direction == input"] \
+    > $::env(REPORTS_DIR)/signoff_BC_macro_hold.txt
+}
