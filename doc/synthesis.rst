@@ -64,7 +64,7 @@ So we quote the timer's figure after placement and setup repair
 (``SYN_PLACE=1``) as the design's timing before layout, and the figure with
 pin loads only as the quick check of ``make synth``. Synthesis's own path
 report still shows the shape of a path, but its slack is not quoted. The
-release figure will come from the routed layout.
+release figures come from the routed layout of each unit (see Layout).
 
 To see how far the placed figure is from a layout, we took the corrector
 alone through the stock layout flow once, outside make, with the same
@@ -155,16 +155,137 @@ flops that drive the pins directly miss by about 2 ps (-1.9 ps in the solver
 and -2.5 ps in the default build without wires). The placed wires cover this
 in every unit, and 1.0 ps remains in the default build, at the solver's
 locator buffer. Layout repairs hold after the clock tree, so we make no
-change in the RTL for it.
+change in the RTL for it. The routed units bear this out (see Layout).
+
+Layout
+------
+
+The release figures come from routed layouts. The default build has about
+365,000 cells, far more than we lay out in one piece here, so every unit
+is laid out alone at its default parameters: ``acf_ingress``,
+``acf_syndrome``, ``acf_solver``, ``acf_chien``, ``acf_forney``,
+``acf_corrector``, ``acf_encoder`` and ``acf_regs``. The compaction network
+and the Berlekamp-Massey engines are laid out inside the units that hold
+them, and ``acf_rx`` and ``acf_top`` only wire units together. We have not
+tried a layout of the whole block.
+
+``make pnr`` runs every unit and then prints one table of all of them, and
+``make pnr-acf_solver`` (for example) runs one unit. Units run one after the
+other unless make gets ``-j``, and ``PNR_CORES`` sets the threads of each
+layout (4 by default). Everything a run writes stays in ``build/pnr/UNIT``.
+Each unit goes through the same four steps, from one config
+(``syn/pnr/config.mk``, with the unit named by ``PNR_UNIT``) and one SDC
+(``syn/pnr/constraints.sdc``):
+
+1. Synthesis with the layout constraints. Registers keep the polarity of
+   the RTL, and the inner stages are kept as hints for equivalence.
+2. The stock OpenROAD flow for ASAP7 (RVT cells) from that netlist. The core
+   is floorplanned at 45% utilization, and the flow places, builds the clock
+   tree, repairs hold and setup, routes, extracts the wires and merges the
+   GDS. The flow's hook ``syn/pnr/signoff.tcl`` then writes the slack at
+   each corner, the size and the routing figures.
+3. Equivalence of the routed netlist to the RTL, with every register-file
+   macro compared at its pins.
+4. ``syn/pnr_report.py`` reads the hook's report and the router's violation
+   report and prints the unit's table.
+
+A unit fails when either corner has a negative setup or hold slack, when
+the router leaves a violation or an unrouted net, when a report or one of
+its sections is missing or unreadable, or when equivalence ends without a
+proof (a time-out included). Timing is read at the slow corner WC (SS,
+0.63 V, 100 C) and the fast corner BC (FF, 0.77 V, 25 C), with a propagated
+clock and extracted parasitics. The macro has a single timing view, which
+serves both corners.
+
+Constraints
+~~~~~~~~~~~
+
+The layout SDC keeps the period, uncertainty and port delays of the
+synthesis SDC. The only change is the reset. ``rst_n`` gets the same input
+delays as the data inputs (555 ps late, 56 ps early), because the
+integrator releases it synchronously to ``clk``. Layout buffers the net, so
+its recovery and removal checks are now timed like any other path, and the
+layout has no timing exception at all. In ``acf_regs``, for example, the
+worst recovery path from ``rst_n`` through four buffers meets setup by
+1,994 ps at WC.
+
+Port delays refer to the ideal edge at the ``clk`` port, while the registers
+see the edge after the clock tree. A unit alone therefore shows early paths
+from its inputs straight into registers or macros, which hold repair pads
+with buffers. In the solver, for example, erasure records go from the input
+port to the write data of the input queue's macros. These buffers sit on
+ports that are internal nets in the full block, so the cell counts below
+run above those of synthesis.
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+All 210 signal pins of the register-file macro sit on one edge in M4. The
+flow's macro placer packed the macros 2 um apart, with pins facing the back
+of a neighbour, and the router could not reach them. The encoder's route
+ended with 1,086 violations, and the solver still had 1,958 after eight
+iterations. ``syn/pnr/macros.tcl`` therefore stacks the macros in columns
+from the left edge of the core, every pin edge turned to the right, with a
+channel of 20 um before the next column. Origins lie on the M4 track pitch,
+so every pin lands on a track. The halo stays at 2 um.
+
+Results
+~~~~~~~
+
+=============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
+Unit            Cells   Macros Area   Util. Setup,   Hold,  DRC Unrouted Equivalence Time
+                               (um2)  (%)   WC       BC                              (s)
+=============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
+acf_ingress     11,707  0      1,423  55.1  +594.6   +20.4  0   0        proved      202
+acf_syndrome    36,645  0      4,613  53.6  +868.6   +21.8  0   0        proved      554
+acf_solver      75,554  20     14,684 51.5  +986.1   +28.8  0   0        proved      606
+acf_chien       101,716 0      12,879 50.4  +926.0   +26.2  0   0        proved      1,519
+acf_forney      59,259  0      7,424  48.8  +1,108.1 +24.0  0   0        proved      830
+acf_corrector   32,924  10     7,315  51.1  +1,221.0 +21.7  0   0        proved      217
+acf_encoder     109,397 5      16,246 49.0  +794.2   +27.0  0   0        proved      911
+acf_regs        6,448   0      910    48.6  +556.7   +33.2  0   0        proved      134
+=============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
+
+Setup slack is the worst at the slow corner and hold slack the worst at the
+fast corner, in ps, both over all paths, recovery and removal included.
+Area is that of all cells but fillers, macros and taps included, and
+utilization is that area over the core. Cells leave out taps and fillers.
+Run times are wall times of synthesis, layout and equivalence together,
+taken by ``make pnr-UNIT`` on a shared machine whose load varied, with up to
+two units at once on one or two threads each.
+
+Every unit meets both checks at both corners. The other two figures, hold
+at WC and setup at BC, are at least +28.9 ps and +1,242 ps. The hold miss
+that synthesis showed at the macros' write-data pins is gone after the
+clock tree and hold repair. The worst hold slack at any macro input is
++21.7 ps in the corrector (a read address), +28.8 ps in the solver and
++65.4 ps in the encoder.
+
+The worst setup path of each unit after routing:
+
+=============== =============================================================
+Unit            Worst setup path at WC (routed)
+=============== =============================================================
+acf_ingress     ``in_valid_s1`` to ``wend_eras_s2[296]``
+acf_syndrome    ``in_beat_data[163]`` to ``syn_hold_s1[235]``
+acf_solver      ``g_eng[1].u_ribm.rbm_done_q`` to ``slv_wr_data_s1[615]``
+acf_chien       ``ing_ts_now[1]`` to ``chn_lb_rd_en`` (port to port)
+acf_forney      ``fq_rd_ptr_q[4]`` to ``fq_count_q[6]``
+acf_corrector   ``syn_rec_desc[4]`` to ``sts_seq[5]``
+acf_encoder     ``tx_in_soc`` to ``enc_code_take`` (port to port)
+acf_regs        ``event_valid`` to ``g_hist.g_bin[5].u_cnt_bin.count_q[47]``
+=============== =============================================================
+
+The ingress path from ``in_valid_s1`` to ``wend_eras_s2`` is the deepest
+logic of the design, as the placed figures showed, and it keeps +595 ps
+after routing.
 
 Not run
 -------
 
-The following were not run for these figures:
+The following were not run:
 
-* routing of the full builds, and with it the release checks of routing,
-  slack with a clock tree and extracted wires, equivalence of the routed
-  netlist and the gate-level test,
-* recovery and removal timing of ``rst_n``, which waits for its buffer tree,
-* power,
-* per-unit runs of the reduced build.
+* a layout of the whole block, of either build,
+* layouts of the units of the reduced build,
+* the gate-level test of the synthesized netlist,
+* power.
