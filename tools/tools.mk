@@ -48,8 +48,9 @@ STA_RUN = STA_NETLIST=$(1) STA_TOP=$(2) STA_SDC=$(3) STA_OUT=$(4) \
   $(LAYPNR) -exit syn/sta.tcl
 
 # Versions, for the build log
+KLAYOUT ?= klayout
 TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; \
-  $(LAYPNR) -version; $(EQCHECK) --version
+  $(LAYPNR) -version; $(EQCHECK) --version; $(KLAYOUT) -v
 
 # Layout and equivalence
 # The stock layout flow runs on the router from the netlist of synthesis.
@@ -71,10 +72,9 @@ LAYOUT_RUN = mkdir -p $(call layout_results,$(2),$(5)) && \
     -o $(call layout_results,$(2),$(5))/1_2_yosys.v \
     -o $(call layout_results,$(2),$(5))/1_2_yosys.sdc
 
-# Routed netlist, reports and route log of a unit in its work folder
+# Routed netlist and reports of a unit in its work folder
 layout_netlist = $(call layout_results,$(1),$(2))/6_final.v
 layout_reports = $(abspath $(2))/reports/$(LAYOUT_PLATFORM)/$(1)/base
-layout_logs = $(abspath $(2))/logs/$(LAYOUT_PLATFORM)/$(1)/base
 
 # $(call EQ_REF,file list,top,output file): the RTL as the equivalence
 # reference, with the register-file macro kept as a box
