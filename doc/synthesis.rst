@@ -223,8 +223,8 @@ Macro placement
 All 210 signal pins of the register-file macro sit on one edge in M4. The
 flow's macro placer packed the macros 2 um apart, with pins facing the back
 of a neighbour, and the router could not reach them. The encoder's route
-ended with 1,086 violations, and the solver still had 1,958 after eight
-iterations. ``syn/pnr/macros.tcl`` therefore stacks the macros in columns
+ended with 1,086 violations, and the solver's still had 1,958 after eight
+iterations, when we stopped it. ``syn/pnr/macros.tcl`` therefore stacks the macros in columns
 from the left edge of the core, every pin edge turned to the right, with a
 channel of 20 um before the next column. Origins lie on the M4 track pitch,
 so every pin lands on a track. The halo stays at 2 um.
@@ -276,9 +276,10 @@ acf_encoder     ``tx_in_soc`` to ``enc_code_take`` (port to port)
 acf_regs        ``event_valid`` to ``g_hist.g_bin[5].u_cnt_bin.count_q[47]``
 =============== =============================================================
 
-The ingress path from ``in_valid_s1`` to ``wend_eras_s2`` is the deepest
-logic of the design, as the placed figures showed, and it keeps +595 ps
-after routing.
+Ingress ends on the same ``wend_eras_s2`` registers that the placed figures
+showed as the deepest logic of the design, and keeps +595 ps there after
+routing. The two port-to-port paths are timed against the period less both port
+delays and the uncertainty (1,616 ps).
 
 Not run
 -------
