@@ -236,23 +236,24 @@ Results
 Unit            Cells   Macros Area   Util. Setup,   Hold,  DRC Unrouted Equivalence Time
                                (um2)  (%)   WC       BC                              (s)
 =============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
-acf_ingress     11,707  0      1,423  55.1  +594.6   +20.4  0   0        proved      202
-acf_syndrome    36,645  0      4,613  53.6  +868.6   +21.8  0   0        proved      554
-acf_solver      75,554  20     14,684 51.5  +986.1   +28.8  0   0        proved      606
-acf_chien       101,716 0      12,879 50.4  +926.0   +26.2  0   0        proved      1,519
-acf_forney      59,259  0      7,424  48.8  +1,108.1 +24.0  0   0        proved      830
-acf_corrector   32,924  10     7,315  51.1  +1,221.0 +21.7  0   0        proved      217
-acf_encoder     109,397 5      16,246 49.0  +794.2   +27.0  0   0        proved      911
-acf_regs        6,448   0      910    48.6  +556.7   +33.2  0   0        proved      134
+acf_ingress     11,707  0      1,423  55.1  +594.6   +20.4  0   0        proved      230
+acf_syndrome    36,645  0      4,613  53.6  +868.6   +21.8  0   0        proved      633
+acf_solver      75,554  20     14,684 51.5  +986.1   +28.8  0   0        proved      574
+acf_chien       101,716 0      12,879 50.4  +926.0   +26.2  0   0        proved      619
+acf_forney      59,259  0      7,424  48.8  +1,108.1 +24.0  0   0        proved      370
+acf_corrector   32,924  10     7,315  51.1  +1,221.0 +21.7  0   0        proved      157
+acf_encoder     109,397 5      16,246 49.0  +794.2   +27.0  0   0        proved      507
+acf_regs        6,448   0      910    48.6  +556.7   +33.2  0   0        proved      63
 =============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
 
 Setup slack is the worst at the slow corner and hold slack the worst at the
 fast corner, in ps, both over all paths, recovery and removal included.
 Area is that of all cells but fillers, macros and taps included, and
 utilization is that area over the core. Cells leave out taps and fillers.
-Run times are wall times of synthesis, layout and equivalence together,
-taken by ``make pnr-UNIT`` on a shared machine whose load varied, with up to
-two units at once on one or two threads each.
+The figures come from one run of ``make -j2 pnr PNR_CORES=2``, which took
+29 minutes on a shared machine with two units at a time. Run times are wall
+times of synthesis, layout and equivalence together, so they move with the
+load of the machine. Earlier runs of single units gave the same figures.
 
 Every unit meets both checks at both corners. The other two figures, hold
 at WC and setup at BC, are at least +28.9 ps and +1,242 ps. The hold miss
