@@ -23,22 +23,25 @@ RESET_PORT := rst_n
 include syn/asap7.mk
 include tools/tools.mk
 
-.PHONY: ci lint test elab synth mutants formal coverage tools-versions clean help
+.PHONY: ci lint test test-rest elab synth mutants formal coverage tools-versions clean help
 
 # CI
-# Every unit's share of the mutant table has joined (MUTANT_UNITS empty)
+# Every unit's share of the mutant table has joined (MUTANT_UNITS empty).
+# CI_TIMING takes timing-analysis targets that CI should run.
 CI_MUTANTS := mutants
-CI_TARGETS := lint elab $(CI_MUTANTS) formal coverage test
+CI_TIMING ?=
+CI_TARGETS := lint elab $(CI_MUTANTS) formal coverage test-rest $(CI_TIMING)
 
 ci:
 	@failed=""; \
 	for target in $(CI_TARGETS); do \
-	  $(MAKE) --no-print-directory -j$(JOBS) $$target || failed="$$failed $$target"; \
+	  TIMEFORMAT="ci: $$target took %0R s, %0U s user and %0S s system CPU"; \
+	  { time $(MAKE) --no-print-directory -j$(JOBS) $$target || failed="$$failed $$target"; } 2>&1; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
 
 help:
-	@echo "make ci | lint | elab | test | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | mutants | formal | coverage"
+	@echo "make ci | lint | elab | test | test-rest | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | mutants | formal | coverage"
 
 tools-versions:
 	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS)
@@ -89,6 +92,9 @@ elab-%:
 REGRESS_LIST ?= dv/tests/regress.list
 TEST_DIR ?= $(BUILD)/test
 TEST_TIMEOUT ?= 1800
+# A folder of vectors made before for the same seeds, used instead of the
+# generators (the mutant runner passes the unchanged tree's)
+VECTOR_DIR ?=
 WATCHDOG ?=
 SIM_EXTRA = $(if $(WATCHDOG),$(call SIM_WATCHDOG,$(WATCHDOG)))
 REGRESS_MK = $(TEST_DIR)/$(subst /,_,$(REGRESS_LIST)).mk
@@ -119,29 +125,34 @@ include $(REGRESS_MK)
 endif
 
 TEST_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
-TEST_RESULTS = $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
+TEST_RESULTS = $(TESTS:%=$(TEST_DIR)/%.result)
 
-# Result of one test: PASS, FAIL or SKIP (could not run). A test passes when
-# the simulator exits 0 and the log ends with its own closing line showing
-# at least one check passed and none failed.
+# One run of a test: $(call run_test,name,folder,command). The command sees
+# $$seed and $$plusargs. The run passes when the command exits 0 and the
+# last closing line of its log shows at least one check passed and none
+# failed, and then the line's check script passes. It is SKIP when it could
+# not run.
 define run_test
-	@mkdir -p $(TEST_DIR)
-	@name=$(1); list=$(test_list.$(1)); log=$(TEST_DIR)/$(1).log; \
+	@mkdir -p $(2)
+	@name=$(1); list=$(test_list.$(1)); log=$(2)/$(1).log; \
 	seed=$(or $(SEED),$(test_seed.$(1))); \
-	vectors=$(TEST_DIR)/$(1).vectors; plusargs="+seed=$$seed $(test_plusargs.$(1))"; \
-	results=$(TEST_DIR)/$(1).csv; \
+	vectors=$(2)/$(1).vectors; plusargs="+seed=$$seed $(test_plusargs.$(1))"; \
+	results=$(2)/$(1).csv; \
 	$(if $(test_check.$(1)),rm -f $$results; plusargs="$$plusargs +RESULT_FILE=$$results";) \
-	status=0; verdict=""; \
+	status=0; verdict=""; cpu="-"; \
 	if [ ! -f "$$list" ]; then verdict="SKIP"; reason="no file list $$list"; \
+	elif [ -n "$(test_gen.$(1))" ] && [ -n "$(VECTOR_DIR)" ] && [ -e $(VECTOR_DIR)/$(1).vectors ]; then \
+	  plusargs="$$plusargs +vectors=$(abspath $(VECTOR_DIR))/$(1).vectors"; \
 	elif [ -n "$(test_gen.$(1))" ]; then \
 	  rm -rf $$vectors; \
 	  if $(PYTHON) $(test_gen.$(1)) --seed $$seed --out $$vectors $(test_genargs.$(1)) \
-	    > $(TEST_DIR)/$(1).gen.log 2>&1; then plusargs="$$plusargs +vectors=$$vectors"; \
-	  else verdict="FAIL"; reason="vector generator failed, see $(TEST_DIR)/$(1).gen.log"; fi; \
+	    > $(2)/$(1).gen.log 2>&1; then plusargs="$$plusargs +vectors=$$vectors"; \
+	  else verdict="FAIL"; reason="vector generator failed, see $(2)/$(1).gen.log"; fi; \
 	fi; \
 	if [ -z "$$verdict" ]; then \
-	  timeout -k 30 $(TEST_TIMEOUT) $(call SIM_RUN,$$list,$(test_top.$(1)),$$seed,$$plusargs $(SIM_EXTRA),$(test_init.$(1))) \
-	    > $$log 2>&1 || status=$$?; \
+	  TIMEFORMAT="%1U %1S"; \
+	  { time timeout -k 30 $(TEST_TIMEOUT) $(3) > $$log 2>&1; } 2> $(2)/$(1).time || status=$$?; \
+	  cpu=$$(awk '{ print $$1 + $$2 }' $(2)/$(1).time); \
 	  closing=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
 	  passed=$$(sed -E 's/^([A-Za-z_]+: )?([0-9]+) passed.*/\2/' <<< "$${closing:-0 passed}"); \
 	  fails=$$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<< "$${closing:-x 0 failed}"); \
@@ -155,11 +166,32 @@ define run_test
 	    then verdict="FAIL"; reason="$(test_check.$(1)) failed (see $$log)"; fi;) \
 	fi; \
 	flag=$(filter known_fail,$(test_flag.$(1))); \
-	echo "$$verdict $$name seed=$$seed $${flag:+$$flag }($$reason)" | tee $(TEST_DIR)/$$name.result
+	echo "$$verdict $$name seed=$$seed $${flag:+$$flag }($$reason) $$cpu s CPU" | tee $(2)/$$name.result
+endef
+
+# $(call summarize,result files): one line of totals, and fails on a failed
+# or missing result. A known failure is not counted.
+define summarize
+	for result in $(1); do \
+	  if [ -f $$result ]; then cat $$result; \
+	  else echo "SKIP $$(basename $$result .result) seed=- (no result)"; fi; \
+	done | awk ' \
+	  $$1 == "FAIL" && $$4 == "known_fail" { known++; names = names " " $$2; next } \
+	  $$1 == "PASS" && $$4 == "known_fail" { fixed = fixed " " $$2 } \
+	  $$1 == "PASS" { pass++ } $$1 == "FAIL" { fail++; failed = failed " " $$2 } $$1 == "SKIP" { skip++; failed = failed " " $$2 } \
+	  { cpu += $$(NF - 2) } \
+	  END { total = pass + fail + skip + known; \
+	    if (total == 0) print "no test in $(REGRESS_LIST)"; \
+	    if (known) print "known failures, not counted:" names; \
+	    if (fixed) print "known failures that now pass, clear their flag:" fixed; \
+	    if (failed) print "failed or not run:" failed; \
+	    line = sprintf("%d passed, %d failed", pass, fail); \
+	    if (skip) line = line sprintf(", %d skipped", skip); \
+	    print line sprintf(", %d s CPU", cpu); exit (fail || skip || total == 0) ? 1 : 0 }'
 endef
 
 $(TEST_RESULTS): $(TEST_DIR)/%.result: FORCE
-	$(call run_test,$*)
+	$(call run_test,$*,$(TEST_DIR),$(call SIM_RUN,$(test_list.$*),$(test_top.$*),$$seed,$$plusargs $(SIM_EXTRA),$(test_init.$*)))
 
 # One test, for debugging: make test-NAME [SEED=n] [WATCHDOG=time]
 $(addprefix test-,$(TESTS)): test-%: $(TEST_DIR)/%.result
@@ -169,23 +201,19 @@ $(addprefix test-,$(TESTS)): test-%: $(TEST_DIR)/%.result
 $(addprefix build-,$(TESTS)): build-%:
 	@$(call SIM_BUILD,$(test_list.$*),$(test_top.$*))
 
+# $(call run_all,result files,label): runs them and summarizes
+define run_all
+	@rm -f $(1)
+	$(if $(1),-@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target $(1))
+	@$(call summarize,$(1)) | sed 's/^/$(2): /'
+endef
+
 test:
-	@rm -f $(TEST_RESULTS)
-	$(if $(TEST_RESULTS),@$(MAKE) --no-print-directory $(TEST_JOBS) --output-sync=target $(TEST_RESULTS))
-	@for result in $(TEST_RESULTS); do \
-	  if [ -f $$result ]; then cat $$result; \
-	  else echo "SKIP $$(basename $$result .result) seed=- (no result)"; fi; \
-	done | awk ' \
-	  $$1 == "FAIL" && $$4 == "known_fail" { known++; names = names " " $$2; next } \
-	  $$1 == "PASS" && $$4 == "known_fail" { fixed = fixed " " $$2 } \
-	  $$1 == "PASS" { pass++ } $$1 == "FAIL" { fail++ } $$1 == "SKIP" { skip++ } \
-	  END { total = pass + fail + skip + known; \
-	    if (total == 0) print "test: no test in $(REGRESS_LIST)"; \
-	    if (known) print "known failures, not counted:" names; \
-	    if (fixed) print "known failures that now pass, clear their flag:" fixed; \
-	    line = sprintf("%d passed, %d failed", pass, fail); \
-	    if (skip) line = line sprintf(", %d skipped", skip); \
-	    print line; exit (fail || skip || total == 0) ? 1 : 0 }'
+	$(call run_all,$(TEST_RESULTS),test)
+
+# In CI, the tests that coverage does not run
+test-rest:
+	$(call run_all,$(filter-out $(COV_TESTS:%=$(TEST_DIR)/%.result),$(TEST_RESULTS)),test-rest)
 
 # Synthesis of the full-size default build, then timing at both corners
 SYN_TOP ?= $(TOP)
@@ -239,139 +267,95 @@ formal-%:
 
 # Coverage
 # Line and branch coverage of the RTL, measured in Verilator because the
-# simulator counts none. Every unit test of the regression list that holds
-# RTL runs once more here, together with the top-level tests in the default
-# build and in the build with the four features removed. Each file list and
-# top is built once.
+# simulator counts none. The tests of the regression list run here with
+# their own seeds and words, in one model per file list, top and set of
+# defines, and pass or fail as in the regression. In CI these runs are the
+# test results (doc/verification.rst says why).
 COV_DIR := $(BUILD)/coverage
 COV_THRESHOLD := 90
 COV_EXCLUDE := lint/coverage_exclude.txt
-COV_TIMEOUT ?= 1800
-COV_SKIP := model_xcheck model_random
-COV_TOP_TESTS := uc1_random latency uc2_beyond uc2_rate review_erasures \
-  review_positions review_t2 uc3_switch backlog gaps_random uc4_erasures \
-  uc5_encoder uc6_reset
-# The erasure tests stop at once in a build without erasure decoding
-COV_MIN_SKIP := review_erasures uc4_erasures
-COV_TOP_SEED := 1
-# Fewer words for the two long top-level tests
-COV_WORDS.uc1_random := 2000
-COV_WORDS.uc2_rate := 500
-
-# Builds at once, and C++ compiles within each
-COV_BUILD_JOBS ?= 4
-COV_CC_JOBS ?= 4
-COV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
+COV_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
-  --output-split 20000 --output-split-cfuncs 2000 -j $(COV_CC_JOBS) -CFLAGS -O1
-
+  --output-split 20000 --output-split-cfuncs 2000
 COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv dv/*/*/*.sv \
   dv/*/*.svh dv/*/*.f dv/*/*/*.f dv/models/*.v)
 
-# Tests: name, file list, top, seed, plusargs and vector generator of each
-COV_UNIT_TESTS := $(filter-out $(COV_SKIP),$(TESTS))
-COV_TOP_DEF := $(addprefix top_,$(COV_TOP_TESTS))
-COV_TOP_MIN := $(addprefix top_min_,$(filter-out $(COV_MIN_SKIP),$(COV_TOP_TESTS)))
-COV_TESTS := $(COV_UNIT_TESTS) $(COV_TOP_DEF) $(COV_TOP_MIN)
+# Tests of these file lists run in the simulator only: the reduced and
+# FCR = 1 builds of the top level, each of which would add a model of about
+# 150 MB of C++, and the reference model, which holds no RTL. The unit tests
+# of those builds run here.
+COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f
+COV_TESTS = $(foreach test,$(TESTS),$(if $(filter $(COV_SKIP_LISTS),$(test_list.$(test))),,$(test)))
 
-$(foreach test,$(COV_UNIT_TESTS),$(eval cov_list.$(test) := $(test_list.$(test))) \
-  $(eval cov_top.$(test) := $(test_top.$(test))) \
-  $(eval cov_seed.$(test) := $(test_seed.$(test))) \
-  $(eval cov_defines.$(test) := $(filter +define+%,$(test_plusargs.$(test)))) \
-  $(eval cov_plusargs.$(test) := $(filter-out +define+%,$(test_plusargs.$(test)))) \
-  $(eval cov_gen.$(test) := $(test_gen.$(test))) \
-  $(eval cov_genargs.$(test) := $(test_genargs.$(test))))
-$(foreach test,$(COV_TOP_TESTS), \
-  $(foreach build,top top_min,$(eval cov_top.$(build)_$(test) := tb) \
-    $(eval cov_seed.$(build)_$(test) := $(COV_TOP_SEED)) \
-    $(eval cov_plusargs.$(build)_$(test) := +TEST=$(test) \
-      +RATE_FILE=$(COV_DIR)/run/$(build)_$(test).csv \
-      $(if $(COV_WORDS.$(test)),+WORDS=$(COV_WORDS.$(test))))) \
-  $(eval cov_list.top_$(test) := dv/tb/files.f) \
-  $(eval cov_list.top_min_$(test) := dv/tb/files_min.f))
+# A model is named after its file list, top and +define+ words, which go to
+# the compiler here.
+cov_defines = $(filter +define+%,$(test_plusargs.$(1)))
+cov_model = $(subst /,_,$(basename $(test_list.$(1))))-$(test_top.$(1))$(subst =,_,$(subst \
+  +define+,-,$(call cov_defines,$(1))))
+$(foreach test,$(COV_TESTS),$(eval cov_model.$(test) := $(call cov_model,$(test))) \
+  $(eval cov_test.$(cov_model.$(test)) ?= $(test)))
+COV_MODELS := $(sort $(foreach test,$(COV_TESTS),$(cov_model.$(test))))
+COV_RESULTS := $(COV_TESTS:%=$(COV_DIR)/run/%.result)
 
-# One build for each file list, top and set of defines. A +define+ word of
-# the regression list goes to the compiler here.
-cov_build = $(subst /,_,$(basename $(cov_list.$(1))))-$(cov_top.$(1))$(subst =,_,$(subst \
-  +define+,-,$(cov_defines.$(1))))
-COV_BUILDS := $(sort $(foreach test,$(COV_TESTS),$(call cov_build,$(test))))
-$(foreach test,$(COV_TESTS),$(eval cov_build_list.$(call cov_build,$(test)) := $(cov_list.$(test))) \
-  $(eval cov_build_top.$(call cov_build,$(test)) := $(cov_top.$(test))) \
-  $(eval cov_build_defines.$(call cov_build,$(test)) := $(cov_defines.$(test))))
+# Verilator writes the C++ and a make file, which our make then runs so that
+# the compile joins our job server. The fast code is compiled at -O1 and the
+# slow code, which only runs at start, without optimization. Every model
+# links the same runtime objects, so the first model compiles them and the
+# others copy them in, unless their Verilator settings differ.
+COV_RUNTIME := $(COV_DIR)/runtime
+COV_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
+cov_settings = grep -E '^VM_[A-Z0-9_]+ = ' $(1)/Vsim_classes.mk
 
-# Verilator compiles its C++ through make. We clear MAKEFLAGS so that this
-# make does not join our job server, where it would get one slot per build.
-$(COV_DIR)/%/Vsim: $(COV_SOURCES)
+.SECONDARY: $(COV_MODELS:%=$(COV_DIR)/%/Vsim.mk)
+
+$(COV_DIR)/%/Vsim.mk: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@echo "coverage: build $*"
-	@start=$$SECONDS; \
-	MAKEFLAGS= $(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module $(cov_build_top.$*) \
-	  $(cov_build_defines.$*) -F $(cov_build_list.$*) -Mdir $(@D) -o Vsim > $(@D).build.log 2>&1 \
-	  || { tail -n 30 $(@D).build.log; exit 1; }; \
-	echo "coverage: built $* in $$((SECONDS - start)) s"
+	@$(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module $(test_top.$(cov_test.$*)) \
+	  $(call cov_defines,$(cov_test.$*)) -F $(test_list.$(cov_test.$*)) -Mdir $(@D) --prefix Vsim \
+	  > $(@D).build.log 2>&1 || { tail -n 30 $(@D).build.log; exit 1; }
 
-# A run counts as in the regression: exit 0 and a closing line with at least
-# one check passed and none failed. A failed run still leaves its data.
-$(foreach test,$(COV_TESTS),$(eval $(COV_DIR)/run/$(test).result: \
-  $(COV_DIR)/$(call cov_build,$(test))/Vsim))
+$(COV_RUNTIME)/settings: $(COV_DIR)/$(firstword $(COV_MODELS))/Vsim.mk
+	@rm -rf $(@D)
+	+@objects=$$(sed -n '/^VM_GLOBAL_/,/^$$/s/^ *\(verilated[a-z_]*\).*/\1.o/p' $(<D)/Vsim_classes.mk); \
+	$(MAKE) --no-print-directory -C $(<D) -f Vsim.mk $(COV_MAKE_FLAGS) $$objects > $(<D).runtime.log 2>&1 \
+	  || { tail -n 30 $(<D).runtime.log; exit 1; }; \
+	mkdir -p $(@D); cd $(<D) && cp $$objects $${objects//.o/.d} $(CURDIR)/$(@D)/
+	@$(call cov_settings,$(<D)) > $@
 
-$(COV_DIR)/run/%.result:
-	@mkdir -p $(@D)
-	@name=$*; log=$(@D)/$*.log; seed=$(cov_seed.$*); dat=$(@D)/$*.dat; \
-	plusargs="+seed=$$seed $(cov_plusargs.$*)"; verdict=""; status=0; start=$$SECONDS; \
-	rm -f $$dat; \
-	if [ -n "$(cov_gen.$*)" ]; then \
-	  if $(PYTHON) $(cov_gen.$*) --seed $$seed --out $(@D)/$*.vectors $(cov_genargs.$*) \
-	    > $(@D)/$*.gen.log 2>&1; then plusargs="$$plusargs +vectors=$(@D)/$*.vectors"; \
-	  else verdict="FAIL"; reason="vector generator failed"; fi; \
-	fi; \
-	if [ -z "$$verdict" ]; then \
-	  timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/$(call cov_build,$*)/Vsim +verilator+seed+$$seed \
-	    +verilator+coverage+file+$$dat $$plusargs > $$log 2>&1 || status=$$?; \
-	  closing=$$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1 || true); \
-	  passed=$$(sed -E 's/^([A-Za-z_]+: )?([0-9]+) passed.*/\2/' <<< "$${closing:-0 passed}"); \
-	  fails=$$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<< "$${closing:-x 0 failed}"); \
-	  if [ $$status -ne 0 ]; then verdict="FAIL"; reason="exit $$status"; \
-	  elif [ -z "$$closing" ]; then verdict="FAIL"; reason="no closing line"; \
-	  elif [ $$fails -ne 0 ] || [ $$passed -eq 0 ]; then verdict="FAIL"; reason="$$closing"; \
-	  elif [ ! -s $$dat ]; then verdict="FAIL"; reason="no coverage data"; \
-	  else verdict="PASS"; reason="$$closing"; fi; \
-	  $(if $(test_check.$(1)),if [ "$$verdict" = PASS ] && ! $(PYTHON) $(test_check.$(1)) $$results >> $$log 2>&1; \
-	    then verdict="FAIL"; reason="$(test_check.$(1)) failed (see $$log)"; fi;) \
-	fi; \
-	echo "$$verdict $$name seed=$$seed $$((SECONDS - start)) s ($$reason)" | tee $@
+$(COV_DIR)/%/Vsim: $(COV_DIR)/%/Vsim.mk $(COV_RUNTIME)/settings
+	@if $(call cov_settings,$(@D)) | cmp -s - $(COV_RUNTIME)/settings; then \
+	  cp $(COV_RUNTIME)/*.o $(COV_RUNTIME)/*.d $(@D)/; fi
+	+@$(MAKE) --no-print-directory -C $(@D) -f Vsim.mk $(COV_MAKE_FLAGS) >> $(@D).build.log 2>&1 \
+	  || { tail -n 30 $(@D).build.log; exit 1; }
+	@echo "coverage: built $*"
 
-COV_RESULTS := $(addprefix $(COV_DIR)/run/,$(addsuffix .result,$(COV_TESTS)))
+# A test whose regression line starts a module from a random state starts
+# the whole model from random values here.
+$(foreach test,$(COV_TESTS),$(eval $(COV_DIR)/run/$(test).result: $(COV_DIR)/$(cov_model.$(test))/Vsim))
+$(COV_RESULTS): $(COV_DIR)/run/%.result: FORCE
+	$(call run_test,$*,$(@D),$(COV_DIR)/$(cov_model.$*)/Vsim +verilator+seed+$$seed \
+	  $(if $(filter-out -,$(test_init.$*)),+verilator+rand+reset+2) \
+	  +verilator+coverage+file+$(@D)/$*.dat $$plusargs)
 
-.PHONY: coverage coverage-builds coverage-runs coverage-report coverage-clean
-
-coverage-builds: $(addprefix $(COV_DIR)/,$(addsuffix /Vsim,$(COV_BUILDS)))
+.PHONY: coverage-runs coverage-report
 
 coverage-runs:
-	@rm -f $(COV_RESULTS)
-	@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target $(COV_RESULTS) || true
+	@rm -f $(COV_RESULTS) $(COV_RESULTS:.result=.dat)
+	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target \
+	  $(COV_MODELS:%=$(COV_DIR)/%/Vsim) $(COV_RESULTS)
 
 coverage-report:
 	@$(PYTHON) dv/scripts/coverage_report.py --out $(COV_DIR)/report \
-	  --exclude $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) \
-	  $(wildcard $(COV_RESULTS:.result=.dat))
+	  --exclude $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) $(COV_RESULTS:.result=.dat)
 
-coverage:
-	@start=$$SECONDS; status=0; \
-	$(MAKE) --no-print-directory -k -j$(COV_BUILD_JOBS) coverage-builds || status=1; \
-	$(MAKE) --no-print-directory coverage-runs; \
-	runs=$$(cat $(COV_RESULTS) 2> /dev/null | grep -c '^PASS' || true); \
-	if [ $$runs -ne $(words $(COV_RESULTS)) ]; then status=1; \
-	  echo "coverage: $$runs of $(words $(COV_RESULTS)) runs passed"; \
-	  grep -hv '^PASS' $(COV_RESULTS) 2> /dev/null || true; fi; \
+coverage: coverage-runs
+	@status=0; \
+	$(call summarize,$(COV_RESULTS)) | sed 's/^/coverage: /' || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
-	echo "coverage: $$((SECONDS - start)) s, reports in $(COV_DIR)/report"; \
 	exit $$status
 
-coverage-clean:
-	rm -rf $(COV_DIR)
-
 clean:
-	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(BUILD)/synth $(BUILD)/mutants
+	rm -rf $(LINT_DIR) $(ELAB_DIR) $(TEST_DIR) $(COV_DIR) $(BUILD)/synth $(BUILD)/mutants
 
 FORCE:
