@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
@@ -70,19 +71,30 @@ def run_make(folder, targets, wall, extra):
             return None
 
 
-def run_test(folder, test, wall, watchdog):
-    """Verdict of one test in a prepared folder: pass, fail, no build, timeout or not run."""
+def run_test(folder, test, wall, watchdog, vectors=None):
+    """Verdict of one test in a prepared folder, and the seconds its build and run took.
+
+    The verdict is pass, fail, no build, timeout or not run. With vectors,
+    the test reads the unchanged tree's vectors instead of generating its own,
+    because they depend on the seed alone.
+    """
     extra = [f"WATCHDOG={watchdog}"] if watchdog else []
-    if run_make(folder, [f"build-{test}"], wall, []) != 0:
-        return "no build"
+    if vectors:
+        extra.append(f"VECTOR_DIR={vectors}")
+    start = time.monotonic()
+    built = run_make(folder, [f"build-{test}"], wall, [])
+    build_time = time.monotonic() - start
+    if built != 0:
+        return "no build", build_time, 0.0
     status = run_make(folder, [f"test-{test}"], wall, extra)
+    run_time = time.monotonic() - start - build_time
     if status is None:
-        return "timeout"
+        return "timeout", build_time, run_time
     result = folder / "build" / "test" / f"{test}.result"
     if not result.exists():
-        return "not run"
+        return "not run", build_time, run_time
     verdict = result.read_text().split(maxsplit=1)[0]
-    return {"PASS": "pass", "FAIL": "fail"}.get(verdict, "not run")
+    return {"PASS": "pass", "FAIL": "fail"}.get(verdict, "not run"), build_time, run_time
 
 
 def proof_file(row):
@@ -152,7 +164,7 @@ def main():
     def run_base(test):
         folder = out / "base" / test
         copy_sources(root, folder)
-        return run_test(folder, test, args.wall, args.watchdog)
+        return run_test(folder, test, args.wall, args.watchdog)[0]
 
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -164,25 +176,28 @@ def main():
         script = proof_file(row)
         if script:
             if not (root / script).exists():
-                return row, "no proof", ""
+                return row, "no proof", "", 0.0, 0.0
             folder = out / row["id"]
             copy_sources(root, folder)
             note = apply_fault(row, folder)
             if note is None:
-                return row, "line gone", ""
-            return row, run_proof(root, folder, script, args.wall), note
+                return row, "line gone", "", 0.0, 0.0
+            start = time.monotonic()
+            outcome = run_proof(root, folder, script, args.wall)
+            return row, outcome, note, 0.0, time.monotonic() - start
         if row["test"] == "-":
-            return row, "no test", ""
+            return row, "no test", "", 0.0, 0.0
         if baseline[row["test"]] != "pass":
-            return row, "base fails", ""
+            return row, "base fails", "", 0.0, 0.0
         folder = out / row["id"]
         copy_sources(root, folder)
         note = apply_fault(row, folder)
         if note is None:
-            return row, "line gone", ""
-        verdict = run_test(folder, row["test"], args.wall, args.watchdog)
+            return row, "line gone", "", 0.0, 0.0
+        vectors = out / "base" / row["test"] / "build" / "test"
+        verdict, build_time, run_time = run_test(folder, row["test"], args.wall, args.watchdog, vectors)
         outcome = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
-        return row, outcome, note
+        return row, outcome, note, build_time, run_time
 
     # Proofs are the longest rows, so they start first
     results = []
@@ -190,20 +205,27 @@ def main():
         futures = {}
         for row in sorted(rows, key=lambda row: proof_file(row) is None):
             futures[row["id"]] = pool.submit(run_row, row)
-        for row, outcome, note in (futures[row["id"]].result() for row in rows):
+        for row, outcome, note, build_time, run_time in (futures[row["id"]].result() for row in rows):
             if outcome == "survived" and row.get("waiver", "-") not in ("", "-"):
                 outcome = "waived"
-            print(f"{row['id']} {row['unit']} {row['kind']} {row['operator']}: {outcome}", flush=True)
-            results.append((row, outcome, note))
+            print(
+                f"{row['id']} {row['unit']} {row['kind']} {row['operator']}: {outcome} "
+                f"(build {build_time:.0f} s, run {run_time:.0f} s)",
+                flush=True,
+            )
+            results.append((row, outcome, note, build_time, run_time))
 
     out.mkdir(parents=True, exist_ok=True)
     with (out / "results.tsv").open("w") as handle:
-        handle.write("id\tunit\tkind\toperator\ttest\toutcome\tnote\n")
-        for row, outcome, note in results:
-            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{row['test']}\t{outcome}\t{note}\n")
+        handle.write("id\tunit\tkind\toperator\ttest\toutcome\tnote\tbuild_s\trun_s\n")
+        for row, outcome, note, build_time, run_time in results:
+            handle.write(
+                f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{row['test']}\t{outcome}\t{note}"
+                f"\t{build_time:.0f}\t{run_time:.0f}\n"
+            )
 
     counts = {}
-    for _, outcome, _ in results:
+    for _, outcome, _, _, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
     killed = counts.get("killed", 0)
     equivalent = counts.get("equivalent", 0)
