@@ -114,6 +114,11 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
+    missing = [dat for dat in args.dat if not os.path.isfile(dat)]
+    for dat in missing:
+        print(f"coverage: no data file {dat}")
+    if missing:
+        return 1
 
     # Merge with the simulator's own tool, for annotated sources
     merged = os.path.join(args.out, "merged.dat")
