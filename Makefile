@@ -252,7 +252,8 @@ mutants:
 # Formal proofs at GF(16), four lanes and t up to 2 (dv/formal). A run
 # passes only when the prover says so, so a bound not reached fails.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_RUNS := solver-prove solver-cover rx-order rx-detect
+# Longest first, so that the short runs fill the other job slots at the end
+FORMAL_RUNS := rx-detect rx-order solver-prove solver-cover
 SBY ?= sby
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
