@@ -287,7 +287,7 @@ default code: n = N_MAX, t = T_MAX, limit = T_MAX, correct mode.
 
 Words with ``rx_sts_uncorr`` clear and zero changed symbols are counted in
 WORDS and in histogram bin 0. Without ``HISTOGRAM_EN`` the histogram reads
-zero. A counter event in the same cycle as a CLEAR write is lost. TX_CODE
+zero. TX_CODE
 writes in a build without the encoder are checked and stored, and have no
 other effect.
 
@@ -296,7 +296,10 @@ counted stray beat from the third cycle after it arrived. A read returns the
 value held in its first access cycle, the cycle before ``pready`` is high.
 For example, a counter read that completes three or more cycles after a
 word's status includes that word, and one that completes in the status cycle
-or the two cycles after it does not.
+or the two cycles after it does not. A CLEAR write that completes in cycle w
+clears every word whose status came in cycle w or earlier and every stray
+beat that arrived in cycle w - 1 or earlier. Later ones are counted after
+the clear.
 
 Reset
 -----

@@ -1156,11 +1156,11 @@ package acf_tb_pkg;
         acf_log::error($sformatf("write 0x%03h pslverr %0b, expected %0b", addr, slverr, expect_err
                        ));
       case (addr)
-        // An increment that would show in the cycle after the write is
-        // the one made in the write's own cycle, which a clear loses.
+        // A clear completing in cycle w takes effect with the events of
+        // cycle w + 1, so every increment that would show by w + 2 is lost.
         REG_CTRL:
         if (strb[0] && wdata[0]) begin
-          settle(cycle + 1);
+          settle(cycle + 2);
           foreach (counters[i]) counters[i] = 0;
         end
         REG_STATUS: if (strb[0] && wdata[0]) cfg_err = 0;
