@@ -39,6 +39,8 @@ ci:
 	  TIMEFORMAT="ci: $$target took %0R s, %0U s user and %0S s system CPU"; \
 	  { time $(MAKE) --no-print-directory -j$(JOBS) $$target || failed="$$failed $$target"; } 2>&1; \
 	done; \
+	$(call summarize,$(COV_RESULTS) $(filter-out $(COV_TESTS:%=$(TEST_DIR)/%.result),$(TEST_RESULTS))) \
+	  | sed 's/^/ci: /' || true; \
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
 
 help:
@@ -188,7 +190,7 @@ define summarize
 	    if (failed) print "failed or not run:" failed; \
 	    line = sprintf("%d passed, %d failed", pass, fail); \
 	    if (skip) line = line sprintf(", %d skipped", skip); \
-	    print line sprintf(", %d s CPU", cpu); exit (fail || skip || total == 0) ? 1 : 0 }'
+	    printf "%d s CPU\n", cpu; print line; exit (fail || skip || total == 0) ? 1 : 0 }'
 endef
 
 $(TEST_RESULTS): $(TEST_DIR)/%.result: FORCE
@@ -292,7 +294,11 @@ COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv d
 # which looks for X that a two-state model never shows. The unit tests of
 # the reduced and FCR = 1 builds run here.
 COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f dv/gate/reset_x.f
-COV_TESTS = $(foreach test,$(TESTS),$(if $(filter $(COV_SKIP_LISTS),$(test_list.$(test))),,$(test)))
+# The three longest top-level tests run in the simulator too, where they take
+# a quarter to a third of the time, and the other tests reach what they cover.
+COV_SKIP_TESTS := top_uc1_random top_uc2_rate top_uc5_encoder
+COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(foreach test,$(TESTS),$(if $(filter \
+  $(COV_SKIP_LISTS),$(test_list.$(test))),,$(test))))
 
 # A model is named after its file list, top and +define+ words, which go to
 # the compiler here.
