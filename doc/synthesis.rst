@@ -100,6 +100,11 @@ acf_ram_1r1w    2       0         275    +1,954   --     +12.8    --
 =============== ======= ========= ====== ======== ====== ======== ======
 
 Setup slack is at the slow corner and hold slack at the fast corner, in ps.
+These unit figures are from the first landing and were not rerun. Since
+then the Forney unit has grown to 70,624 cells, 9,364 registers and
+9,649 um2 (+766 ps of setup slack without wires) with its sixteen gather
+rows, the syndrome unit has lost one register and the corrector seven, and
+the other units are unchanged.
 The compaction network has no clock, so it is timed port to port against a
 virtual clock of the same period. The RAM wrapper alone is one macro, which
 does not fit the square floorplan of the quick placement.
@@ -125,13 +130,20 @@ acf_regs        ``event_valid`` to ``u_cnt_corr_bits.count_q[47]``
 Full builds
 -----------
 
-========= ======= ========= ====== ======== ====== ======== ======
-Build     Cells   Registers Area   Setup,   Setup, Hold,    Hold,
-                            (um2)  no wires placed no wires placed
-========= ======= ========= ====== ======== ====== ======== ======
-Default   365,085 35,663    59,611 +328     +644   -2.5     -1.0
-Reduced   237,903 22,430    38,974 +566     +463   -2.4     +1.0
-========= ======= ========= ====== ======== ====== ======== ======
+========= ======= ========= ====== ======== ========
+Build     Cells   Registers Area   Setup,   Hold,
+                            (um2)  no wires no wires
+========= ======= ========= ====== ======== ========
+Default   380,805 38,300    62,103 +360     -2.4
+Reduced   255,621 25,077    41,636 +580     -2.1
+========= ======= ========= ====== ======== ========
+
+These are the released RTL's figures from ``make synth`` and ``make synth
+SYN_FLIST=rtl/acf_min.f``. The Forney unit's sixteen gather rows account
+for most of the growth over the first landing (365,085 and 237,903 cells).
+The placed figures (``SYN_PLACE=1``) were not rerun for the release, because
+the routed layout of each unit below replaces them. The paragraph below
+describes the first landing's placed run.
 
 Without wires, the worst setup path of the default build is the corrector's
 ``rd_ptr`` to ``row_full`` path above, and that of the reduced build runs
@@ -161,7 +173,7 @@ Layout
 ------
 
 The release figures come from routed layouts. The default build has about
-365,000 cells, far more than we lay out in one piece here, so every unit
+381,000 cells, far more than we lay out in one piece here, so every unit
 is laid out alone at its default parameters: ``acf_ingress``,
 ``acf_syndrome``, ``acf_solver``, ``acf_chien``, ``acf_forney``,
 ``acf_corrector``, ``acf_encoder`` and ``acf_regs``. The compaction network
@@ -236,43 +248,46 @@ Results
 Unit            Cells   Macros Area   Util. Setup,   Hold,  DRC Unrouted Equivalence Time
                                (um2)  (%)   WC       BC                              (s)
 =============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
-acf_ingress     11,707  0      1,423  55.1  +594.6   +20.4  0   0        proved      230
-acf_syndrome    36,645  0      4,613  53.6  +868.6   +21.8  0   0        proved      633
-acf_solver      75,554  20     14,684 51.5  +986.1   +28.8  0   0        proved      574
-acf_chien       101,716 0      12,879 50.4  +926.0   +26.2  0   0        proved      619
-acf_forney      59,259  0      7,424  48.8  +1,108.1 +24.0  0   0        proved      370
-acf_corrector   32,924  10     7,315  51.1  +1,221.0 +21.7  0   0        proved      157
-acf_encoder     109,397 5      16,246 49.0  +794.2   +27.0  0   0        proved      507
-acf_regs        6,448   0      910    48.6  +556.7   +33.2  0   0        proved      63
+acf_ingress     11,707  0      1,423  55.1  +594.6   +20.4  0   0        proved      102
+acf_syndrome    36,961  0      4,648  53.7  +812.9   +24.0  0   0        proved      260
+acf_solver      75,554  20     14,684 51.5  +986.1   +28.8  0   0        proved      271
+acf_chien       101,716 0      12,879 50.4  +926.0   +26.2  0   0        proved      341
+acf_forney      81,918  0      10,541 49.2  +1,395.1 +17.4  0   0        proved      271
+acf_corrector   33,057  10     7,340  51.3  +1,308.9 +23.9  0   0        proved      113
+acf_encoder     109,397 5      16,246 49.0  +794.2   +27.0  0   0        proved      466
+acf_regs        6,448   0      910    48.6  +556.7   +33.2  0   0        proved      75
 =============== ======= ====== ====== ===== ======== ====== === ======== =========== =====
 
 Setup slack is the worst at the slow corner and hold slack the worst at the
 fast corner, in ps, both over all paths, recovery and removal included.
 Area is that of all cells but fillers, macros and taps included, and
 utilization is that area over the core. Cells leave out taps and fillers.
-The figures come from one run of ``make -j2 pnr PNR_CORES=2``, which took
-29 minutes on a shared machine with two units at a time. Run times are wall
-times of synthesis, layout and equivalence together, so they move with the
-load of the machine. Earlier runs of single units gave the same figures.
+The figures come from one run of ``make -j2 pnr PNR_CORES=3`` on the
+released RTL, which took 20 minutes with two units at a time. Run times are
+wall times of synthesis, layout and equivalence together, so they move with
+the load of the machine.
 
 Every unit meets both checks at both corners. The other two figures, hold
 at WC and setup at BC, are at least +28.9 ps and +1,242 ps. The hold miss
 that synthesis showed at the macros' write-data pins is gone after the
 clock tree and hold repair. The worst hold slack at any macro input is
-+21.7 ps in the corrector (a read address), +28.8 ps in the solver and
-+65.4 ps in the encoder.
++26.9 ps in the corrector, +28.8 ps in the solver and +65.4 ps in the
+encoder.
 
-The worst setup path of each unit after routing:
+The worst setup path of each unit after routing, read from the layouts
+made before the last changes to the syndrome unit, the Forney unit and the
+corrector (their rows are marked). Those three units have more setup slack
+in the release run than in that one.
 
 =============== =============================================================
 Unit            Worst setup path at WC (routed)
 =============== =============================================================
 acf_ingress     ``in_valid_s1`` to ``wend_eras_s2[296]``
-acf_syndrome    ``in_beat_data[163]`` to ``syn_hold_s1[235]``
+acf_syndrome    ``in_beat_data[163]`` to ``syn_hold_s1[235]`` (earlier layout)
 acf_solver      ``g_eng[1].u_ribm.rbm_done_q`` to ``slv_wr_data_s1[615]``
 acf_chien       ``ing_ts_now[1]`` to ``chn_lb_rd_en`` (port to port)
-acf_forney      ``fq_rd_ptr_q[4]`` to ``fq_count_q[6]``
-acf_corrector   ``syn_rec_desc[4]`` to ``sts_seq[5]``
+acf_forney      ``fq_rd_ptr_q[4]`` to ``fq_count_q[6]`` (earlier layout)
+acf_corrector   ``syn_rec_desc[4]`` to ``sts_seq[5]`` (earlier layout)
 acf_encoder     ``tx_in_soc`` to ``enc_code_take`` (port to port)
 acf_regs        ``event_valid`` to ``g_hist.g_bin[5].u_cnt_bin.count_q[47]``
 =============== =============================================================
@@ -289,5 +304,4 @@ The following were not run:
 
 * a layout of the whole block, of either build,
 * layouts of the units of the reduced build,
-* the gate-level test of the synthesized netlist,
 * power.
