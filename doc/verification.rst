@@ -215,11 +215,14 @@ covers the algebra row in simulation.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once with shuf
-across the units, 15 in control logic and 15 in the datapath.
-``make mutants`` applies each to a copy of the sources and runs the test the
-table names. In the last run 25 were killed and 4 were proved equivalent by
-eqy (``dv/mutants/equiv``).
+``dv/mutants/mutants.tsv`` holds one-line faults drawn with shuf across the
+units, half in control logic and half in the datapath. The first draw gave
+30 rows. Two rows have left the table since then, m16, which did not build,
+and m09, whose line went with the detect-only status change, and later
+draws added m31 to m33, so the table now holds 31 rows. ``make mutants``
+applies each to a copy of the sources and runs the test the table names.
+In the final ``make ci`` 26 rows were killed, 4 were proved equivalent by
+eqy (``dv/mutants/equiv``) and one is waived.
 
 Most of a row's time used to go to its test's vector generator, not to the
 simulation. The chien generator, for example, takes about 65 CPU seconds,
@@ -228,10 +231,9 @@ the seed and the generator's words, so the runner now generates them once,
 in the run on the unchanged sources, and every row of that test reads them
 (``VECTOR_DIR``). Each row still runs its own test at its own seed, so no
 verdict changes. ``results.tsv`` gives the build and run seconds of every
-row. One row (m17, the default of the Forney push
-rotation) is waived, because it is equivalent only while the Chien unit
-pushes at most LANES entries, and that proof takes about 47 CPU minutes. One
-row drawn first did not build and was replaced by a later draw.
+row. One row (m17, the default of the Forney push rotation) is waived,
+because it is equivalent only while the Chien unit pushes at most LANES
+entries, and that proof takes about 47 CPU minutes.
 
 Coverage
 --------
@@ -327,16 +329,16 @@ acf_corrector.v             54 of 54       100   76 of 76       100
 acf_enc_frame.v             41 of 41       100   40 of 40       100
 acf_enc_out.v               18 of 18       100   28 of 28       100
 acf_enc_parity.v            28 of 28       100   20 of 20       100
-acf_forney.v                73 of 73       100   33 of 33       100
+acf_forney.v                74 of 74       100   33 of 33       100
 acf_ingress.v               58 of 58       100   82 of 82       100
 acf_reg_counter.v           3 of 3         100   4 of 4         100
 acf_regs.v                  35 of 35       100   53 of 53       100
 acf_ribm.v                  36 of 36       100   30 of 30       100
-acf_solver.v                12 of 12       100   27 of 28       96
+acf_solver.v                12 of 12       100   27 of 28       96.4
 acf_syndrome.v              12 of 12       100   18 of 18       100
 include/acf_gf.vh           9 of 9         100   4 of 4         100
 mem/acf_ram_1r1w.v          2 of 2         100   4 of 4         100
-Total                       452 of 452     100   462 of 463     99.8
+Total                       453 of 453     100   462 of 463     99.8
 =========================== ============== ===== ============== =====
 
 The idle side of ``if (rd_en)`` in the flop version of the RAM wrapper is
@@ -344,7 +346,7 @@ reached only by ``formal_sva``, whose small field makes the solver queue a
 flop RAM. In both shipped builds the only flop RAM is the Chien schedule,
 which reads every cycle.
 
-All 45 runs passed in the last ``make ci``. Lines are covered in full, and
+All 51 runs passed in the final ``make ci``. Lines are covered in full, and
 463 branch arms less one. The missed arm is the ``ERASURE_EN == 0`` side of
 the ``?:`` that selects the erasure count in ``acf_solver.v``. Only the
 top-level build without erasures reaches it, and its tests now run in the
@@ -353,25 +355,172 @@ simulator.
 Cover points
 ~~~~~~~~~~~~
 
-The checkers hold eleven cover properties and no covergroups. Every one was
-hit in the runs above.
+The checkers and the port monitor hold the cover properties below, and
+``make coverage`` fails when one is never hit. The first group covers the
+mechanisms that are hardest to reach, at full size.
 
-====================== =================================== ======
-Checker                Cover property                      Hits
-====================== =================================== ======
-``acf_corrector_chk``  ``c_detect_after_correct``          22
-``acf_corrector_chk``  ``c_detect_status_back_to_back``    111
-``acf_encoder_chk``    ``c_cut_word``                      2088
-``acf_encoder_chk``    ``c_back_to_back``                  2278
-``acf_ingress_chk``    ``c_cut``                           3535
-``acf_ingress_chk``    ``c_f_saturated``                   905
-``acf_ingress_chk``    ``c_stray``                         351
-``acf_regs_chk``       ``c_take_with_write``               92
-``acf_regs_chk``       ``c_error_response``                135
-``acf_syndrome_chk``   ``c_zero_record``                   8225
-``acf_syndrome_chk``   ``c_back_to_back``                  39904
-====================== =================================== ======
+============================================== ========================== ==================================
+Mechanism                                      Cover property             Reached by
+============================================== ========================== ==================================
+both solver engines done in one cycle          ``acf_solver_chk``         ``solver_worst``,
+                                               ``c_both_done``            ``top_review_queue``
+solver input queue at 8 or more                ``acf_solver_chk``         ``solver_worst`` (13),
+                                               ``c_queue_half``           ``top_review_queue`` (10)
+Forney queue at 48 or more                     ``acf_forney_chk``         ``chien_forney_worst``,
+                                               ``c_queue_48``             ``chien_backlog``
+Forney gather rows at 15 of 16                 ``acf_forney_chk``         ``chien_forney_worst``
+                                               ``c_gather_15``
+receive code change at SOC, pipeline full      ``c_rx_code_change_full``  ``top_uc3_switch``,
+                                                                          ``top_port_scenarios``
+transmit code change at SOC, encoder busy      ``c_tx_code_change_busy``  ``top_uc5_encoder``,
+                                                                          ``top_port_scenarios``
+correct to detect-only switch under traffic    ``c_correct_to_detect``    ``top_uc3_switch``,
+                                                                          ``top_port_scenarios``
+detect-only to correct switch under traffic    ``c_detect_to_correct``    ``top_uc3_switch``,
+                                                                          ``top_port_scenarios``
+31 erasures                                    ``c_erasures_over_limit``  ``top_uc4_erasures``,
+                                                                          ``top_port_scenarios``
+erasure flag on a pad lane                     ``c_pad_lane_erasure``     most top-level tests
+reset in mid-word                              ``c_reset_mid_word``       ``top_uc6_reset``,
+                                                                          ``top_port_scenarios``
+============================================== ========================== ==================================
 
+The Forney pick stopped by full gather rows is not a cover point. With
+sixteen gather rows no legal input can stop a pick, which the timing search
+shows, so a cover point there could never be hit. The Forney checker instead
+asserts in every test that no pick is stopped (``a_pick_not_held``). The
+port monitor (``dv/tb/acf_tb_port_cover.sv``) sees only the top's ports,
+and ``top_port_scenarios`` counts each of its scenarios and fails when one
+never happens.
+
+Hits in the final coverage run:
+
+===================== ================================== ======
+Checker or monitor    Cover property                     Hits
+===================== ================================== ======
+``acf_corrector_chk`` ``c_detect_after_correct``         22
+``acf_corrector_chk`` ``c_detect_status_back_to_back``   129
+``acf_corrector_chk`` ``c_detect_status_with_last_beat`` 1588
+``acf_corrector_chk`` ``c_cut_detect_status_at_bound``   156
+``acf_encoder_chk``   ``c_cut_word``                     2087
+``acf_encoder_chk``   ``c_back_to_back``                 2255
+``acf_forney_chk``    ``c_queue_48``                     23
+``acf_forney_chk``    ``c_gather_15``                    2
+``acf_ingress_chk``   ``c_cut``                          3569
+``acf_ingress_chk``   ``c_f_saturated``                  909
+``acf_ingress_chk``   ``c_stray``                        361
+``acf_regs_chk``      ``c_take_with_write``              120
+``acf_regs_chk``      ``c_error_response``               135
+``acf_solver_chk``    ``c_both_done``                    117
+``acf_solver_chk``    ``c_queue_half``                   120
+``acf_syndrome_chk``  ``c_zero_record``                  3891
+``acf_syndrome_chk``  ``c_back_to_back``                 13953
+``acf_tb_port_cover`` ``c_rx_code_change_full``          1581
+``acf_tb_port_cover`` ``c_tx_code_change_busy``          508
+``acf_tb_port_cover`` ``c_correct_to_detect``            100
+``acf_tb_port_cover`` ``c_detect_to_correct``            97
+``acf_tb_port_cover`` ``c_erasures_over_limit``          26
+``acf_tb_port_cover`` ``c_pad_lane_erasure``             3836
+``acf_tb_port_cover`` ``c_reset_mid_word``               15
+===================== ================================== ======
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``lint``, ``elab``, ``mutants``, ``formal``, ``coverage`` and
+``test-rest`` one after the other, each with ``JOBS`` jobs (the number of
+cores by default), and prints the wall and CPU time of each step. Targets
+named in ``CI_TIMING`` run last. A failed step does not stop the later ones,
+but it fails the run.
+
+One run per test
+~~~~~~~~~~~~~~~~
+
+CI runs every line of the regression list exactly once. ``make coverage``
+runs the unit tests, ``formal_sva`` and the default build's top-level tests
+in Verilator, and their verdicts there are the test results. ``make
+test-rest`` runs the rest in the simulator: the reduced and FCR = 1
+top-level builds, the two model tests, the reset test from X and the three
+longest top-level tests of the default build (``top_uc1_random``,
+``top_uc2_rate`` and ``top_uc5_encoder``), which take 550, 145 and 190 CPU
+seconds in Verilator and about a quarter to a third of that in the
+simulator. The other tests reach everything those three cover. A test that
+fails in either target fails CI, with the same closing-line rule and the
+same assertions, and ``make ci`` ends with one closing line over every test.
+
+We measured both runners before choosing. Only Verilator counts coverage,
+so every test whose coverage we want must run there, and running it in the
+simulator as well would only add time. The 26 tests of the default build
+took 870 CPU seconds in Verilator and 385 in the simulator. The ratio
+depends on the test (3.4 against 10.2 seconds for ``top_latency``, 134
+against 33 for ``top_uc2_rate``, whose model work dominates). A Verilator
+model of the top level is about 150 MB of C++ and takes about 15 CPU minutes
+to build, while the 18 tests of the reduced and FCR = 1 builds take about 4
+CPU minutes in the simulator, so those two builds have no model. Their RTL
+is measured through the unit tests of the same builds, with one exception
+given under "Results".
+
+Two things are only checked by ``make test``, which runs the whole list in
+the simulator. The simulator models four states, so an unknown value that
+reaches a checked signal fails there, and it starts the one module named by
+``init=`` from random values, where Verilator starts the whole model from
+random values. The mutant runner runs each named unit test in the simulator
+on the unchanged sources as part of ``make mutants``.
+
+Times
+~~~~~
+
+The table gives each step's wall time and CPU time (user and system) of
+``make ci`` on the released sources, pinned to two cores of an otherwise
+idle machine (``taskset -c 0,1``, so ``JOBS`` is 2), and of ``.ci/run`` on
+eight cores one commit earlier, before the three longest top-level tests
+moved to the simulator. During the first five minutes of the eight-core run
+two layouts of ``make pnr`` were running on the same machine.
+
+=============== ===================== =====================
+Step            8 cores, ``.ci/run``  2 cores, ``make ci``
+                (wall, CPU)           (wall, CPU)
+=============== ===================== =====================
+``lint``        63 s, 114 s           81 s, 129 s
+``elab``        4 s, 7 s              6 s, 9 s
+``mutants``     228 s, 1,272 s        562 s, 1,117 s
+``formal``      183 s, 488 s          247 s, 444 s
+``coverage``    908 s, 3,827 s        1,333 s, 2,642 s
+``test-rest``   123 s, 510 s          200 s, 398 s
+``timing``      32 s, 45 s            23 s, 31 s
+Total           25.8 min, 104 min     40.9 min, 80 min
+=============== ===================== =====================
+
+The two-core run misses the half hour that CI aims at by about 11 minutes.
+Moving the three longest top-level tests to the simulator took 15 minutes
+off the first two-core measurement of this flow (56 minutes on a loaded
+machine). The rest of the time goes to work that no step can share:
+
+* The Verilator models take about 28 CPU minutes, 15 of them for the top
+  level and about 50 seconds for each of 16 unit models.
+* The vector generators take about 11 CPU minutes. The chien generator
+  alone takes about 65 CPU seconds a run, and the model cross-check's about
+  90, most of it in field arithmetic in Python.
+* The four equivalence proofs of ``make mutants`` take 85 to 483 seconds
+  each, about two thirds of that step.
+* The formal runs take about 7 CPU minutes, and the longest two (the data
+  window run and the solver induction) about 4 each.
+
+Gate-level checks
+-----------------
+
+Two release checks run on the synthesized netlist of the default build,
+outside the per-landing CI. The simulator reads the netlist with the
+platform's ASAP7 cell models and the register-file model of ``dv/models``,
+with timing paths and checks off, so every cell switches in zero time. No
+initial value is set anywhere, so every flop and every macro output starts
+at X. ``dv/gate/acf_top_gate.sv`` stands in for ``acf_top`` and instantiates
+the netlist, so the testbenches run unchanged. It stops at time zero when it
+is given parameters other than the default build's. The bound checkers are
+left out of the gate-level file lists, because the units they bind to do not
+exist in a flat netlist.
+
+======================= ====================================================
 Target                  Effect
 ======================= ====================================================
 ``make gate-sim``       ``uc1_random`` on the netlist, 2,000 words by default
@@ -488,100 +637,3 @@ Reset from X, RTL           ``make test-reset_x``    the same 1,475       6 s
 
 Seeds 2 and 3 of the reset test passed as well, on the netlist and on the
 RTL, with 1,418 and 1,440 samples.
-=======
-Continuous integration
-----------------------
-
-``make ci`` runs ``lint``, ``elab``, ``mutants``, ``formal``, ``coverage`` and
-``test-rest`` one after the other, each with ``JOBS`` jobs (the number of
-cores by default), and prints the wall and CPU time of each step. Targets
-named in ``CI_TIMING`` run last. A failed step does not stop the later ones,
-but it fails the run.
-
-One run per test
-~~~~~~~~~~~~~~~~
-
-CI runs every line of the regression list exactly once. ``make coverage``
-runs the unit tests, ``formal_sva`` and the default build's top-level tests
-in Verilator, and their verdicts there are the test results. ``make
-test-rest`` runs the rest in the simulator: the reduced and FCR = 1
-top-level builds and the two model tests. A test that fails in either
-target fails CI, with the same closing-line rule and the same assertions.
-
-We measured both runners before choosing. Only Verilator counts coverage,
-so every test whose coverage we want must run there, and running it in the
-simulator as well would only add time. The 26 tests of the default build
-took 870 CPU seconds in Verilator and 385 in the simulator. The ratio
-depends on the test (3.4 against 10.2 seconds for ``top_latency``, 134
-against 33 for ``top_uc2_rate``, whose model work dominates). A Verilator
-model of the top level is about 150 MB of C++ and takes about 15 CPU minutes
-to build, while the 18 tests of the reduced and FCR = 1 builds take about 4
-CPU minutes in the simulator, so those two builds have no model. Their RTL
-is measured through the unit tests of the same builds, with one exception
-given under "Results".
-
-Two things are only checked by ``make test``, which runs the whole list in
-the simulator. The simulator models four states, so an unknown value that
-reaches a checked signal fails there, and it starts the one module named by
-``init=`` from random values, where Verilator starts the whole model from
-random values. The mutant runner runs each named unit test in the simulator
-on the unchanged sources as part of ``make mutants``.
-
-Times
-~~~~~
-
-The table gives each step's wall time and CPU time (user and system). The
-earlier flow was measured one step at a time on the 8-core machine, loaded
-by other work, with ``JOBS=4`` (lint, elaboration and formal ran one job at
-a time, and mutants and test with ``JOBS=2``). Its coverage step was stopped
-before the end and is not given. The current flow was measured in one
-``make ci`` pinned to two cores (``taskset -c 0,1``, ``JOBS=2``) on the same
-loaded machine, so its wall times are longer than a quiet machine would
-give.
-
-=============== ===================== =====================
-Step            Earlier flow          Current flow, 2 cores
-                (wall, CPU)           (wall, CPU)
-=============== ===================== =====================
-``lint``        201 s, 161 s          111 s, 109 s
-``elab``        14 s, 12 s            6 s, 6 s
-``mutants``     974 s, 1,438 s        645 s, 1,035 s
-``formal``      2,939 s, 1,255 s      780 s, 946 s
-``coverage``    not measured          1,693 s, 3,318 s
-``test``        1,080 s, 1,205 s      (not in CI)
-``test-rest``   (did not exist)       100 s, 199 s
-Total                                 3,338 s, 5,618 s
-=============== ===================== =====================
-
-The two-core run took 56 minutes, not the 30 we aim at. Its 94 CPU minutes
-would take 47 minutes on two free cores, so the load explains only part of
-the gap. The time goes to four things that no step can share:
-
-* The Verilator models take about 28 CPU minutes, 15 of them for the top
-  level and about 50 seconds for each of 16 unit models.
-* The vector generators take about 11 CPU minutes. The chien generator
-  alone takes about 65 CPU seconds a run and runs five times, and the model
-  cross-check's takes about 90, most of it in field arithmetic in Python.
-  A simulation takes 1 to 134 seconds.
-* The four equivalence proofs of ``make mutants`` take 85 to 483 seconds
-  each, about two thirds of the step. The 26 simulated rows take 1 to 16
-  seconds each.
-* The formal proofs take 16 CPU minutes, and ``rx-detect`` alone about 9,
-  so the step cannot end sooner on any number of cores. The runs start with
-  the longest, which the measured run did not yet do.
-
-Gate-level checks
------------------
-
-Two release checks run on the synthesized netlist of the default build,
-outside the per-landing CI. The simulator reads the netlist with the
-platform's ASAP7 cell models and the register-file model of ``dv/models``,
-with timing paths and checks off, so every cell switches in zero time. No
-initial value is set anywhere, so every flop and every macro output starts
-at X. ``dv/gate/acf_top_gate.sv`` stands in for ``acf_top`` and instantiates
-the netlist, so the testbenches run unchanged. It stops at time zero when it
-is given parameters other than the default build's. The bound checkers are
-left out of the gate-level file lists, because the units they bind to do not
-exist in a flat netlist.
-
-======================= =============================================
