@@ -17,3 +17,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/acf_*.v" -match "*'HISTOGRAM_EN'"
 // The register-file macros are 64 bits wide, so a RAM whose width is not a
 // multiple of 64 leaves the top bits of its last macro column unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/acf_ram_1r1w.v" -match "*'rd_data_padded'*"
+
+// Link layer: the same holds for its include file and for the parameter
+// list that every link unit takes.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/acf_link_defs.vh" -match "*"
+lint_off -rule UNUSEDFUNC -file "*rtl/include/acf_link_defs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'CRC_POLY'"
+lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'TX_FLITS'"
+lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'RX_FLITS'"
+lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'CRC_W'"

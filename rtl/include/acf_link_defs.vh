@@ -44,6 +44,7 @@ localparam integer TX_ROW_W = TX_W + BEAT_W;
 localparam integer RX_ROWS = RX_FLITS * ROWS_PER_FLIT;
 localparam integer RX_ROW_W = RX_W + ROWSEL_W;
 localparam integer TXB_RD_LAT = 2;
+localparam integer REQ_DEPTH = 8;
 
 // Flit types and request kinds
 localparam [HDR_TYPE_W-1:0] TYPE_PAYLOAD = 2'd1;
