@@ -21,7 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/acf_ram_1r1w.v" -match "*'rd_data_pa
 // Link layer: the same holds for its include file and for the parameter
 // list that every link unit takes.
 lint_off -rule UNUSEDPARAM -file "*rtl/include/acf_link_defs.vh" -match "*"
-lint_off -rule UNUSEDFUNC -file "*rtl/include/acf_link_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'CRC_POLY'"
 lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'TX_FLITS'"
 lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'RX_FLITS'"
