@@ -1,0 +1,2 @@
+../../../../rtl/link/acf_link_crc.v
+tb_link_crc.sv
