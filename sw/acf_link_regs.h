@@ -47,6 +47,10 @@
 #define ACF_LINK_REQ_TIMEOUT_CYCLES_SHIFT 0u  /* cycles to expiry, 0 acts as 1, reset 512 */
 #define ACF_LINK_REQ_TIMEOUT_CYCLES_MASK 0x0000FFFFu
 
+#define ACF_LINK_INIT_HOLDOFF 0x01Cu  /* RW: Receive hold-off after reset */
+#define ACF_LINK_INIT_HOLDOFF_CYCLES_SHIFT 0u  /* cycles in which every received flit is ignored, reset 1024 */
+#define ACF_LINK_INIT_HOLDOFF_CYCLES_MASK 0x0000FFFFu
+
 /* Counters are 48 bits: reading the low word captures the counter,
    the next high-word read returns the captured upper bits. */
 #define ACF_LINK_COUNTER_HIGH 0x4u

@@ -91,8 +91,8 @@ then holds the beat and its ``line_tx_sof`` until it is taken. Once
 ``line_tx_valid`` is high it stays high, with the same beat, until the beat
 moves. From the end of reset the block sends a flit in every slot: the beats
 of a flit follow each other whenever ``line_tx_ready`` is high, and the next
-flit starts right after, so ``line_tx_valid`` is high in every cycle after the
-first few cycles out of reset. ``line_tx_valid`` never depends on
+flit starts right after, so ``line_tx_valid`` is high in every cycle from
+the eighth cycle after reset. ``line_tx_valid`` never depends on
 ``line_tx_ready`` in the same cycle.
 
 Line receive port
@@ -183,8 +183,13 @@ to a receiver that has just restarted, so each end starts with a handshake.
 
 After reset the transmit half sends INIT flits in every slot, with
 ``init_seen`` set once its own receive half has received a good INIT. The
-receive half ignores every flit until its first good INIT. It counts the
-ignored ones, good or bad (RX_IGNORED or RX_BAD). An end is up, and
+receive half ignores every flit whose last beat arrives within
+``INIT_HOLDOFF`` cycles of the end of reset, and after that every flit until
+its first good INIT. It counts the ignored ones, good or bad (RX_IGNORED or
+RX_BAD). The hold-off must be at least the line's one-way delay. Without it,
+an INIT from the previous start that is still in the line would be taken as
+the peer's first INIT, and the old payload flits behind it would be
+delivered. An end is up, and
 ``link_up`` is high, once its receive half has received a good INIT with
 ``init_seen`` set, or any good payload flit or NOP after its first good INIT.
 That payload flit or NOP is then handled as in normal traffic. From the slot
@@ -194,9 +199,11 @@ spaces start at 0 and the receive window at D = H = 0, so the first ack sent
 is all ones.
 
 A reset of one end alone is not a supported way to restart the link. The
-other end sees INITs in the middle of traffic, ignores and counts them, gets
-no more acks, replays until ``REPLAY_LIMIT`` expiries have passed and raises
-``retrain_req``. The integrator then resets both ends.
+other end sees INITs in the middle of traffic and ignores and counts them.
+If it holds flits that are not acknowledged, it gets no more acks, replays
+until ``REPLAY_LIMIT`` expiries have passed and raises ``retrain_req``. An
+end that has nothing outstanding only counts the INITs in RX_IGNORED, which
+software can watch. The integrator then resets both ends.
 
 Transmit
 --------
@@ -228,8 +235,8 @@ and NOP carries the current ack of the receive half, and at most one request
 Acknowledgement
 ~~~~~~~~~~~~~~~
 
-The ack of a good payload flit or NOP from the peer is applied when its last
-beat has been checked. With ``base`` the oldest held flit and ``next`` the
+The ack of a good payload flit or NOP from the peer is applied no later than
+6 cycles after its last beat arrives on ``line_rx``. With ``base`` the oldest held flit and ``next`` the
 next flit not yet sent, an ack ``a`` with ``a - (base - 1) <= next - base``
 releases every flit up to ``a``, and the ack has moved when it released at
 least one. Any other ack is ignored and counted in ACK_ERRS. Released slots
@@ -260,7 +267,10 @@ Replay timer and retrain
 The replay timer counts cycles while any flit is sent and not acknowledged.
 It restarts when the ack moves and at each expiry, and stops at zero when
 every sent flit has been acknowledged. It expires when it reaches
-``REPLAY_TIMEOUT`` (0 acts as 1). An expiry is counted in EXPIRIES, empties
+``REPLAY_TIMEOUT`` (0 acts as 1), so an expiry comes ``REPLAY_TIMEOUT`` to
+``REPLAY_TIMEOUT + 8`` cycles after the last beat of the flit whose ack last
+moved, and the first beat of its replay leaves within ``2 * FLIT_BEATS + 8``
+cycles of the expiry while the line is ready. An expiry is counted in EXPIRIES, empties
 the selective queue and starts a go-back-N replay from the oldest held flit,
 also when a replay is running. After ``REPLAY_LIMIT`` expiries in a row
 without the ack moving (0 acts as 1), STATUS.RETRAIN and ``retrain_req`` are
@@ -350,8 +360,11 @@ is above ``RX_FLITS`` and the NOP is not behind D, it is handled as a payload
 flit past the window (without a discard count). Otherwise it changes nothing.
 
 A good INIT after the end is up is ignored and counted in RX_IGNORED. A bad
-flit changes no window state and is counted in RX_BAD. If no hole is open and
-``H - D < RX_FLITS``, it makes a request for H due (see Requests).
+flit changes no window state and is counted in RX_BAD. If no hole is open,
+``H - D < RX_FLITS`` and H is not marked requested, it makes a request for H
+due and marks H requested (see Requests). The mark is cleared when H moves
+and when the re-request timer expires, so a run of bad flits asks for H only
+once.
 
 Requests
 ~~~~~~~~
@@ -368,14 +381,23 @@ A request goes out once and then is no longer due. Each hole is requested
 once, and a selective request for H after a bad flit marks H as requested,
 so a hole at H found later is not requested again. A go-back-N request is
 made due by a flit or NOP past the window, and at most once until the
-re-request timer next expires. Requests sent are counted in REQ_SEL and
-REQ_GBN.
+re-request timer next expires. When a go-back-N request goes out, every open
+hole is marked requested, because the replay will carry them all. Requests
+sent are counted in REQ_SEL and REQ_GBN.
+
+We do not send go-back-N merely because many holes are open. The window
+holds at most ``RX_FLITS`` holes, each is asked for in one header, and a
+window that overflows already triggers go-back-N.
 
 The re-request timer counts cycles while a hole is open or a go-back-N
 request has been sent since its last expiry. It restarts when the first hole
 is filled and at each expiry, and expires when it reaches ``REQ_TIMEOUT``
 (0 acts as 1). At expiry every open hole counts as not requested again, so
-they are asked for again, lowest first, and go-back-N is allowed again.
+they are asked for again, lowest first, and go-back-N is allowed again. The
+timer is shared by all holes, so a hole opened shortly before an expiry is
+asked for again early, and its flit may arrive twice (the second copy is a
+duplicate). One timer per slot would avoid that at the cost of
+``RX_FLITS`` counters.
 
 When CTRL.SEL_EN is clear, the receive half never sends a selective request.
 Wherever it would make a selective request due, a go-back-N request is due
@@ -469,6 +491,8 @@ Offset  Name             Access Contents
 0x010   REPLAY_TIMEOUT   RW     [15:0] cycles, reset 1024
 0x014   REPLAY_LIMIT     RW     [7:0] expiries, reset 8
 0x018   REQ_TIMEOUT      RW     [15:0] cycles, reset 512
+0x01C   INIT_HOLDOFF     RW     [15:0] cycles after reset in which every
+                                received flit is ignored, reset 1024
 0x040   TX_PAYLOAD       RO     payload flits sent for the first time
 0x048   TX_NOPS          RO     NOP and INIT flits sent
 0x050   TX_REPLAYS       RO     payload flits sent again
@@ -495,9 +519,10 @@ is taken on ``line_tx`` for TX_PAYLOAD, TX_NOPS, TX_REPLAYS, REQ_SEL and
 REQ_GBN; the cycle of the SOF transfer on ``rx_out`` for RX_DELIVERED; the
 cycle of the flit's last beat on ``line_rx`` (or of the beat that cut it)
 for RX_BAD, RX_DUPS, RX_IGNORED, RX_DISCARDS, REQ_DROPS and ACK_ERRS; and the
-beat's cycle for STRAY_BEATS. A read includes every event whose port cycle
-is at least 8 cycles before the read's first access cycle, and none whose
-port cycle is after it. EXPIRIES has no port cycle and follows the same rule
+beat's cycle for STRAY_BEATS. A counter moves 2 to 7 cycles after
+its event's port cycle, so a read includes every event whose port cycle is
+at least 8 cycles before the read's first access cycle, and none whose port
+cycle is after it. EXPIRIES has no port cycle and follows the same rule
 with respect to the cycle the transmit half starts the replay, which is not
 visible. A CLEAR write clears every event whose port cycle is at least 8
 cycles before the write's first access cycle, and no event whose port cycle
@@ -510,7 +535,7 @@ Reset of the block clears all of its state: both sequence spaces, both
 buffers, the window, the timers, the retrain request, the counters and the
 registers, which return to their reset values. The outputs are low during
 reset and in the first cycle after it. The line port starts sending INITs
-within a few cycles. The APB port returns ``pready`` only for accesses that
+within 8 cycles. The APB port returns ``pready`` only for accesses that
 start after reset ends, and an access that starts in the first cycle after
 reset completes normally. Flits that the protocol layer offered but that were
 not acknowledged are lost, and no partial flit leaves either port after
@@ -524,7 +549,8 @@ measure them named in the README.
 
 * Flits back to back at one beat per cycle each way, at 360 MHz.
 * On an idle line, the first line beat of a flit follows its last protocol
-  beat within 4 cycles. A good in-order flit's first delivered transfer
+  beat within 4 cycles. Because a NOP fills every idle slot, a flit can
+  also find a slot in progress, and then waits for it to end. A good in-order flit's first delivered transfer
   follows its last line beat within 6 cycles.
 * With no errors and a round trip of up to 400 cycles, every slot carries
   payload while the protocol layer offers it.

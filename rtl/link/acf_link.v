@@ -140,6 +140,7 @@ module acf_link #(
   wire [TIMER_W-1:0] cfg_replay_timeout;
   wire [LIMIT_W-1:0] cfg_replay_limit;
   wire [TIMER_W-1:0] cfg_req_timeout;
+  wire [TIMER_W-1:0] cfg_init_holdoff;
   wire reg_retrain_clear;
   wire [EVENTS-1:0] link_events;
 
@@ -347,6 +348,7 @@ module acf_link #(
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_replay_limit(cfg_replay_limit),
       .cfg_req_timeout(cfg_req_timeout),
+      .cfg_init_holdoff(cfg_init_holdoff),
       .reg_retrain_clear(reg_retrain_clear),
       .sch_retrain(sch_retrain),
       .rxo_link_up(rxo_link_up),

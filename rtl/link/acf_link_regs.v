@@ -29,6 +29,7 @@ module acf_link_regs #(
     cfg_replay_timeout,
     cfg_replay_limit,
     cfg_req_timeout,
+    cfg_init_holdoff,
     reg_retrain_clear,
     sch_retrain,
     rxo_link_up,
@@ -60,6 +61,7 @@ module acf_link_regs #(
   output wire [TIMER_W-1:0] cfg_replay_timeout;
   output wire [LIMIT_W-1:0] cfg_replay_limit;
   output wire [TIMER_W-1:0] cfg_req_timeout;
+  output wire [TIMER_W-1:0] cfg_init_holdoff;
   output wire reg_retrain_clear;
 
   // Status and events
@@ -75,6 +77,7 @@ module acf_link_regs #(
   localparam [11:0] ADDR_REPLAY_TIMEOUT = 12'h010;
   localparam [11:0] ADDR_REPLAY_LIMIT = 12'h014;
   localparam [11:0] ADDR_REQ_TIMEOUT = 12'h018;
+  localparam [11:0] ADDR_INIT_HOLDOFF = 12'h01C;
   localparam [8:0] COUNTER_FIRST = 9'h008;
   localparam integer COUNTER_SEL_W = 4;
   localparam integer CNT_HIGH_W = CNT_W - 32;
@@ -114,6 +117,7 @@ module acf_link_regs #(
   reg [TIMER_W-1:0] reg_replay_timeout_q;
   reg [LIMIT_W-1:0] reg_replay_limit_q;
   reg [TIMER_W-1:0] reg_req_timeout_q;
+  reg [TIMER_W-1:0] reg_init_holdoff_q;
   reg reg_retrain_clear_q;
 
   // APB access phases
@@ -134,9 +138,10 @@ module acf_link_regs #(
   wire sel_replay_timeout = (word_addr == ADDR_REPLAY_TIMEOUT);
   wire sel_replay_limit = (word_addr == ADDR_REPLAY_LIMIT);
   wire sel_req_timeout = (word_addr == ADDR_REQ_TIMEOUT);
+  wire sel_init_holdoff = (word_addr == ADDR_INIT_HOLDOFF);
   wire sel_counter = (paddr[11:3] >= COUNTER_FIRST) && (counter_offset < COUNTERS[8:0]);
   wire mapped = sel_id || sel_params || sel_ctrl || sel_status || sel_replay_timeout ||
-      sel_replay_limit || sel_req_timeout || sel_counter;
+      sel_replay_limit || sel_req_timeout || sel_init_holdoff || sel_counter;
 
   // Writes
   wire write_ctrl = apb_write && sel_ctrl && pstrb[0];
@@ -149,6 +154,7 @@ module acf_link_regs #(
       reg_replay_timeout_q <= REPLAY_TIMEOUT_RESET;
       reg_replay_limit_q <= REPLAY_LIMIT_RESET;
       reg_req_timeout_q <= REQ_TIMEOUT_RESET;
+      reg_init_holdoff_q <= INIT_HOLDOFF_RESET;
       reg_retrain_clear_q <= 1'b0;
     end else begin
       if (write_ctrl) reg_sel_en_q <= pwdata[CTRL_SEL_EN];
@@ -163,6 +169,11 @@ module acf_link_regs #(
       if (apb_write && sel_req_timeout) begin
         if (pstrb[0]) reg_req_timeout_q[7:0] <= pwdata[7:0];
         if (pstrb[1]) reg_req_timeout_q[15:8] <= pwdata[15:8];
+      end
+
+      if (apb_write && sel_init_holdoff) begin
+        if (pstrb[0]) reg_init_holdoff_q[7:0] <= pwdata[7:0];
+        if (pstrb[1]) reg_init_holdoff_q[15:8] <= pwdata[15:8];
       end
 
       reg_retrain_clear_q <= write_status && pwdata[STATUS_RETRAIN];
@@ -240,6 +251,7 @@ module acf_link_regs #(
     if (sel_replay_timeout) read_value[TIMER_W-1:0] = reg_replay_timeout_q;
     if (sel_replay_limit) read_value[LIMIT_W-1:0] = reg_replay_limit_q;
     if (sel_req_timeout) read_value[TIMER_W-1:0] = reg_req_timeout_q;
+    if (sel_init_holdoff) read_value[TIMER_W-1:0] = reg_init_holdoff_q;
     if (sel_counter) begin
       read_value = high_word ? {{(64 - CNT_W) {1'b0}}, reg_capture_q} : counter_value[31:0];
     end
@@ -272,6 +284,7 @@ module acf_link_regs #(
   assign cfg_replay_timeout = reg_replay_timeout_q;
   assign cfg_replay_limit = reg_replay_limit_q;
   assign cfg_req_timeout = reg_req_timeout_q;
+  assign cfg_init_holdoff = reg_init_holdoff_q;
   assign reg_retrain_clear = reg_retrain_clear_q;
 
 endmodule

@@ -23,6 +23,7 @@ module acf_link_regs_chk #(
     cfg_replay_timeout,
     cfg_replay_limit,
     cfg_req_timeout,
+    cfg_init_holdoff,
     reg_retrain_clear,
     apb_setup_seen,
     reg_clear_q,
@@ -49,6 +50,7 @@ module acf_link_regs_chk #(
   input logic [TIMER_W-1:0] cfg_replay_timeout;
   input logic [LIMIT_W-1:0] cfg_replay_limit;
   input logic [TIMER_W-1:0] cfg_req_timeout;
+  input logic [TIMER_W-1:0] cfg_init_holdoff;
   input logic reg_retrain_clear;
   input logic apb_setup_seen;
   input logic reg_clear_q;
@@ -108,6 +110,10 @@ module acf_link_regs_chk #(
   a_req_timeout_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     $changed(cfg_req_timeout) |-> $past(write_done && paddr[11:2] == 10'h006));
+
+  a_init_holdoff_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $changed(cfg_init_holdoff) |-> $past(write_done && paddr[11:2] == 10'h007));
 
   a_retrain_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,6 +185,7 @@ bind acf_link_regs acf_link_regs_chk #(
     .cfg_replay_timeout(cfg_replay_timeout),
     .cfg_replay_limit(cfg_replay_limit),
     .cfg_req_timeout(cfg_req_timeout),
+    .cfg_init_holdoff(cfg_init_holdoff),
     .reg_retrain_clear(reg_retrain_clear),
     .apb_setup_seen(apb_setup_seen),
     .reg_clear_q(reg_clear_q),

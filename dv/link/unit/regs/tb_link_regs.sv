@@ -49,6 +49,7 @@ module tb_link_regs;
   logic [TIMER_W-1:0] cfg_replay_timeout;
   logic [LIMIT_W-1:0] cfg_replay_limit;
   logic [TIMER_W-1:0] cfg_req_timeout;
+  logic [TIMER_W-1:0] cfg_init_holdoff;
   logic reg_retrain_clear;
   logic sch_retrain;
   logic rxo_link_up;
@@ -81,6 +82,7 @@ module tb_link_regs;
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_replay_limit(cfg_replay_limit),
       .cfg_req_timeout(cfg_req_timeout),
+      .cfg_init_holdoff(cfg_init_holdoff),
       .reg_retrain_clear(reg_retrain_clear),
       .sch_retrain(sch_retrain),
       .rxo_link_up(rxo_link_up),
@@ -113,6 +115,7 @@ module tb_link_regs;
   logic [15:0] m_replay_timeout;
   logic [7:0] m_replay_limit;
   logic [15:0] m_req_timeout;
+  logic [15:0] m_init_holdoff;
   logic m_retrain_clear;
 
   // Counter model from the timing rule: a pulse in cycle e shows in reads
@@ -145,7 +148,7 @@ module tb_link_regs;
   function automatic bit is_mapped(logic [11:0] addr);
     int word;
     word = int'(addr) & ~3;
-    return word <= 'h018 || (word >= 'h040 && word < 'h040 + 8 * COUNTERS);
+    return word <= 'h01C || (word >= 'h040 && word < 'h040 + 8 * COUNTERS);
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] data,
@@ -174,6 +177,7 @@ module tb_link_regs;
       'h010: return {16'd0, m_replay_timeout};
       'h014: return {24'd0, m_replay_limit};
       'h018: return {16'd0, m_req_timeout};
+      'h01C: return {16'd0, m_init_holdoff};
       default: begin
         index = (word - 'h040) / 8;
         if (word % 8 == 4) return {16'd0, m_capture};
@@ -192,6 +196,7 @@ module tb_link_regs;
     m_replay_timeout = 16'd1024;
     m_replay_limit = 8'd8;
     m_req_timeout = 16'd512;
+    m_init_holdoff = 16'd1024;
     m_retrain_clear = 1'b0;
     cycle = 0;
     clear_cycle = -1;
@@ -251,6 +256,7 @@ module tb_link_regs;
         'h010: m_replay_timeout = merge({16'd0, m_replay_timeout}, pwdata, pstrb) [15:0];
         'h014: m_replay_limit = merge({24'd0, m_replay_limit}, pwdata, pstrb) [7:0];
         'h018: m_req_timeout = merge({16'd0, m_req_timeout}, pwdata, pstrb) [15:0];
+        'h01C: m_init_holdoff = merge({16'd0, m_init_holdoff}, pwdata, pstrb) [15:0];
         default: ;
       endcase
     end
@@ -288,6 +294,7 @@ module tb_link_regs;
     if (cfg_replay_timeout !== m_replay_timeout) fail("cfg_replay_timeout");
     if (cfg_replay_limit !== m_replay_limit) fail("cfg_replay_limit");
     if (cfg_req_timeout !== m_req_timeout) fail("cfg_req_timeout");
+    if (cfg_init_holdoff !== m_init_holdoff) fail("cfg_init_holdoff");
     if (reg_retrain_clear !== m_retrain_clear)
       fail($sformatf("reg_retrain_clear %b, model %b", reg_retrain_clear, m_retrain_clear));
     if (errors != errors_before) cycles_failed++;
@@ -367,6 +374,8 @@ module tb_link_regs;
     if (value !== 32'd8) fail($sformatf("REPLAY_LIMIT %0d after reset", value));
     read_reg(12'h018, value);
     if (value !== 32'd512) fail($sformatf("REQ_TIMEOUT %0d after reset", value));
+    read_reg(12'h01C, value);
+    if (value !== 32'd1024) fail($sformatf("INIT_HOLDOFF %0d after reset", value));
     for (int i = 0; i < COUNTERS; i++) begin
       read_reg(12'(12'h040 + 8 * i), value);
       if (value !== 32'd0) fail($sformatf("counter %0d low word %0d after reset", i, value));
@@ -382,7 +391,7 @@ module tb_link_regs;
     logic [11:0] addr;
     for (int i = 0; i < 200; i++) begin
       case (rnd(3))
-        0: addr = 12'(12'h01C + 4 * rnd(9));
+        0: addr = 12'(12'h020 + 4 * rnd(8));
         1: addr = 12'(12'h040 + 8 * COUNTERS + 4 * rnd(1024 - 16 - 2 * COUNTERS));
         default: addr = 12'(rnd(4096));
       endcase
@@ -424,7 +433,7 @@ module tb_link_regs;
         end
         5: addr = 12'h008;
         6: addr = 12'h00C;
-        7: addr = 12'(12'h010 + 4 * rnd(3));
+        7: addr = 12'(12'h010 + 4 * rnd(4));
         8: addr = 12'(4 * rnd(2));
         default: addr = 12'(rnd(4096));
       endcase
