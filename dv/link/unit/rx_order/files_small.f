@@ -1,0 +1,2 @@
++define+TB_SMALL
+-F files.f
