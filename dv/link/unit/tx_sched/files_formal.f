@@ -1,0 +1,2 @@
++define+TB_FORMAL
+-F files.f
