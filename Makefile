@@ -13,9 +13,12 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 
-# Design and shipped builds (one file list each in rtl/)
+# Design and shipped builds (one file list each in rtl/), and the top of each
 TOP := acf_top
-BUILDS := acf acf_min
+BUILDS := acf acf_min acf_link
+build_top.acf := acf_top
+build_top.acf_min := acf_top
+build_top.acf_link := acf_link
 MACRO_MODELS := dv/models/fakeregfile_128x64.v
 MACRO_MODULES := fakeregfile_128x64
 RESET_PORT := rst_n
@@ -59,14 +62,14 @@ lint: $(addprefix lint-,$(LINT_RUNS))
 lint-verilator-%:
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: verilator $*"
-	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt \
+	@$(VERILATOR) --lint-only -Wall --top-module $(build_top.$*) lint/verilator.vlt \
 	  -F rtl/$*.f $(MACRO_MODELS) > $(LINT_DIR)/verilator-$*.log 2>&1 \
 	  || { cat $(LINT_DIR)/verilator-$*.log; exit 1; }
 
 lint-slang-%:
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: slang $*"
-	@$(SLANG) -q --top $(TOP) -F rtl/$*.f $(MACRO_MODELS) -F lint/slang.f \
+	@$(SLANG) -q --top $(build_top.$*) -F rtl/$*.f $(MACRO_MODELS) -F lint/slang.f \
 	  > $(LINT_DIR)/slang-$*.log 2>&1 \
 	  || { cat $(LINT_DIR)/slang-$*.log; exit 1; }
 
@@ -79,7 +82,7 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab: $*"
-	@$(call ELAB_RUN,rtl/$*.f,$(TOP),$(MACRO_MODELS),$(MACRO_MODULES)) \
+	@$(call ELAB_RUN,rtl/$*.f,$(build_top.$*),$(MACRO_MODELS),$(MACRO_MODULES)) \
 	  > $(ELAB_DIR)/$*.log 2>&1 || { cat $(ELAB_DIR)/$*.log; exit 1; }
 
 # Regression
@@ -220,7 +223,7 @@ test-rest:
 
 # Synthesis of the full-size default build, then timing at both corners
 SYN_TOP ?= $(TOP)
-SYN_FLIST ?= rtl/acf.f
+SYN_FLIST ?= $(if $(filter acf_link%,$(SYN_TOP)),rtl/acf_link.f,rtl/acf.f)
 SYN_SDC ?= syn/acf_top.sdc
 SYN_EFFORT ?= medium
 SYN_DIR = $(BUILD)/synth/$(SYN_TOP)
@@ -297,8 +300,9 @@ COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f dv/gate/
 # The three longest top-level tests run in the simulator too, where they take
 # a quarter to a third of the time, and the other tests reach what they cover.
 COV_SKIP_TESTS := top_uc1_random top_uc2_rate top_uc5_encoder
+# The link layer's tests run in the simulator until its coverage joins CI.
 COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(foreach test,$(TESTS),$(if $(filter \
-  $(COV_SKIP_LISTS),$(test_list.$(test))),,$(test))))
+  $(COV_SKIP_LISTS) dv/link/%,$(test_list.$(test))),,$(test))))
 
 # A model is named after its file list, top and +define+ words, which go to
 # the compiler here.
