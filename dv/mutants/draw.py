@@ -111,9 +111,9 @@ OPERATORS = [
 ]
 
 
-def candidates(root):
+def candidates(root, under="rtl"):
     """Yield (file, line number, text, kind, operators) for every line a fault fits."""
-    for path in sorted((root / "rtl").rglob("*.v")):
+    for path in sorted((root / under).rglob("*.v")):
         in_block_comment = False
         in_reset = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -189,6 +189,7 @@ def main():
     parser.add_argument("--tests", default=str(HERE / "unit_tests.txt"))
     parser.add_argument("--count", type=int, default=30, help="rows to draw, half in control logic")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--under", default="rtl", help="folder of the repository to draw from")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -201,7 +202,7 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in rows}
 
     found = {}
-    for relative, number, text, kind, operators in candidates(pathlib.Path(args.root).resolve()):
+    for relative, number, text, kind, operators in candidates(pathlib.Path(args.root).resolve(), args.under):
         if (relative, number) not in taken:
             found[f"{relative}:{number}"] = (relative, number, text, kind, operators)
 
