@@ -47,7 +47,7 @@ ci:
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
 
 help:
-	@echo "make ci | lint | elab | test | test-rest | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | mutants | formal | coverage"
+	@echo "make ci | lint | elab | test | test-rest | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | mutants | formal | coverage | model"
 
 tools-versions:
 	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS)
@@ -245,6 +245,9 @@ check-pdk:
 
 # Gate-level checks, outside CI
 include dv/gate/gate.mk
+
+# Protocol models of the link layer, outside CI
+include dv/link/protocol/model.mk
 
 # Mutants
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
