@@ -50,6 +50,7 @@ package acf_link_tb_pkg;
   localparam int FAULT_CUT = 3;
   localparam int FAULT_FORGE = 4;
   localparam int FAULT_STRETCH = 5;
+  localparam int FAULT_DROP = 6;
 
   // Aims of targeted corruption
   localparam int AIM_ACK = 1;
@@ -143,7 +144,7 @@ package acf_link_tb_pkg;
   class acf_link_fault_hook;
     // Returns a FAULT_ kind. For FAULT_FORGE the hook edits the flit and the
     // channel seals it with a new CRC. For FAULT_STRETCH, gap is the idle
-    // time put after beat 0.
+    // time put after beat 0. FAULT_DROP keeps the flit off the line.
     virtual function int fate(longint cycle, ref flit_t f, input link_header_t hdr, input int copy,
                               ref int gap);
       return FAULT_NONE;
@@ -283,7 +284,7 @@ package acf_link_tb_pkg;
 
     int flits;
     int faults;
-    int fault_kinds[6];
+    int fault_kinds[7];
 
     function new(string name, virtual acf_link_end_if src, virtual acf_link_end_if dst,
                  acf_link_rng rng);
@@ -460,6 +461,7 @@ package acf_link_tb_pkg;
         last_fault_cycle = cycle;
       end
       fault_kinds[kind]++;
+      if (kind == FAULT_DROP) return;
 
       begin
         int poison_beat;
@@ -502,6 +504,16 @@ package acf_link_tb_pkg;
         lb.due = 0;
         line.push_back(lb);
       end
+    endfunction
+
+    // One beat due at a given cycle, after what is queued
+    function void put_beat(beat_t data, bit sof, bit poison, longint due);
+      line_beat_t lb;
+      lb.data = data;
+      lb.sof = sof;
+      lb.poison = poison;
+      lb.due = due;
+      line.push_back(lb);
     endfunction
 
     function bit empty();
@@ -1754,7 +1766,12 @@ package acf_link_tb_pkg;
 
     // Waits until traffic with a flit count has sent it all, stops other
     // traffic, and waits until every flit offered has left
+    // The checker runs PROCESS_LAG cycles behind the ports, so the last
+    // flits offered reach its queues that much later. Quiet must therefore
+    // hold for longer than the lag before nothing can still be due.
     task wait_quiet(int budget = 200000);
+      int quiet_cycles;
+      quiet_cycles = 0;
       for (int e = 0; e < 2; e++) if (traffic[e].flits_left < 0) traffic[e].stop();
       while (budget > 0) begin
         @(negedge vif[END_A].clk);
@@ -1762,9 +1779,10 @@ package acf_link_tb_pkg;
         if (traffic[END_A].idle() && traffic[END_B].idle() &&
             check[END_A].to_peer.pending() == 0 && check[END_B].to_peer.pending() == 0 &&
             records[END_A].size() >= PROCESS_LAG)
-          break;
+          quiet_cycles++;
+        else quiet_cycles = 0;
+        if (quiet_cycles > PROCESS_LAG + 4) break;
       end
-      wait_cycles(PROCESS_LAG + 4);
       if (budget == 0)
         acf_link_log::error($sformatf(
                             "not quiet: %0d flits A to B and %0d B to A still due",
