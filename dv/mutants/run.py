@@ -22,6 +22,8 @@ SKIPPED = {"build", ".git"}
 PROOF_PREFIX = "equivalent, proved by eqy:"
 # Sources the proofs read from the unchanged tree
 PROOF_SOURCES = ("rtl", "dv/models", "dv/mutants/equiv")
+# Partitions of one proof run at once
+PROOF_JOBS = 4
 
 
 def copy_sources(root, target):
@@ -116,7 +118,9 @@ def run_proof(root, folder, script, wall):
     gold = folder / "gold"
     for source in PROOF_SOURCES:
         shutil.copytree(root / source, gold / source, ignore=shutil.ignore_patterns("__pycache__"))
-    command = ["eqy", "-f", "-d", "eqy", str(root / script)]
+    # Partitions are proved a few at a time, because the simulated rows are
+    # done long before the largest proofs
+    command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "eqy", str(root / script)]
     environment = dict(os.environ, TMPDIR="/tmp")
     with open(folder / "eqy.log", "w") as log:
         process = subprocess.Popen(
