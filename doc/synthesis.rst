@@ -297,6 +297,38 @@ showed as the deepest logic of the design, and keeps +595 ps there after
 routing. The two port-to-port paths are timed against the period less both port
 delays and the uncertainty (1,616 ps).
 
+Link layer
+----------
+
+The link layer is synthesized whole, with the same constraints, by ``make
+synth SYN_TOP=acf_link`` (the file list ``rtl/acf_link.f`` follows from the
+top's name), and placed by adding ``SYN_PLACE=1``.
+
+=========== ======= ========= ====== ======== ======== ======== ========
+Figure      Cells   Registers Area   Setup,   Hold,    Setup,   Hold,
+                              (um2)  slow     slow     fast     fast
+=========== ======= ========= ====== ======== ======== ======== ========
+No wires    43,007  5,808     22,841 +105     +41      +1,501   +10
+Placed      43,007  5,808     22,841 +580     +52      +1,671   +5
+=========== ======= ========= ====== ======== ======== ======== ========
+
+The area includes the 60 register-file macros of the two buffers (16,854
+um2), so the logic takes about 6,000 um2. Before setup repair the placed
+netlist misses by 1.8 ps on one path, and after it every path meets 360 MHz
+at both corners with no exception. That path, the worst in both runs, starts
+at the receive order unit's registered peer ack and ends in the scheduler's
+selective queue. The scheduler applies the ack in advance, checks the peer's
+request against the window that remains, and inserts it into the queue in
+flit order, all in one cycle. A register between the ack and the request
+check would be the first fix if a layout showed the path failing. The other
+paths among the five worst after placement run from H to the request picker
+of the order unit (+597 ps). The find-first over the 64 hole bits was split
+into two stages in design, and no CRC matrix or receive-buffer read path is
+among the five.
+
+The link layer was not laid out, and its netlist was not checked for
+equivalence or simulated at gate level.
+
 Not run
 -------
 

@@ -189,12 +189,18 @@ its first good INIT. It counts the ignored ones, good or bad (RX_IGNORED or
 RX_BAD). The hold-off must be at least the line's one-way delay. Without it,
 an INIT from the previous start that is still in the line would be taken as
 the peer's first INIT, and the old payload flits behind it would be
-delivered. An end is up, and
+delivered. The protocol model found the other outcome of such an INIT: an
+end that comes up on it may start traffic that the peer, still waiting for
+an INIT, ignores, so the link hangs until retrain. An end is up, and
 ``link_up`` is high, once its receive half has received a good INIT with
 ``init_seen`` set, or any good payload flit or NOP after its first good INIT.
 That payload flit or NOP is then handled as in normal traffic. From the slot
 after the end is up its transmit half sends payload flits and NOPs. INITs
-received after that are ignored and counted in RX_IGNORED. Both sequence
+received after that are ignored and counted in RX_IGNORED. A good INIT
+without ``init_seen`` that comes after the first good INIT but before the
+end is up changes nothing and is not counted. A good flit whose type field is
+0 is counted in RX_IGNORED before the first good INIT and is ignored without
+a count after it. Both sequence
 spaces start at 0 and the receive window at D = H = 0, so the first ack sent
 is all ones.
 
@@ -250,10 +256,12 @@ for a flit that is not held (already released, or not yet sent: outside
 ``[base, next)``) is dropped and counted in REQ_DROPS.
 
 A selective request for a held flit is put in the selective queue, which
-holds ``REQ_DEPTH`` = 8 entries. A request that finds the queue full is
-dropped and counted in REQ_DROPS. The receiver asks again after its
-``REQ_TIMEOUT``. When a queued flit's turn comes and it has been released
-meanwhile, it is skipped without a count.
+holds ``REQ_DEPTH`` = 8 sequence numbers in flit order, so the oldest flit is
+replayed first whatever the order of the requests. A request for a flit
+already queued is merged with it. An ack that releases queued flits removes
+them from the queue in the cycle it is applied. A request that finds eight
+entries left after that cycle's releases and pick is dropped and counted in
+REQ_DROPS, and the receiver asks again after its ``REQ_TIMEOUT``.
 
 A go-back-N request for a held flit ``r`` empties the selective queue and
 starts a replay of every held flit from ``r`` up to ``next - 1``, in order,
@@ -317,9 +325,11 @@ Write gate
 
 Beats are written into the receive buffer as they arrive, before the CRC is
 known, so the write is gated once, at beat 0, from the header as received.
-The gate passes when the header's type is payload, the end has received its
-first good INIT, ``seq`` is in the window at that cycle, and the slot is
-neither valid nor claimed. A flit that passes claims its slot in that cycle
+The gate passes when the header's type is payload, the end's first good
+INIT has been decided before that cycle, ``seq`` is in the window at that
+cycle, and the slot is neither valid nor claimed. A payload flit whose beat 0
+arrives while the first INIT is still being checked is therefore not written,
+and is handled as a good flit that was not written. A flit that passes claims its slot in that cycle
 and writes all its beats there, and only a flit that was written can become
 valid. When the flit has been checked, a good written flit's slot becomes
 valid and a bad one's claim is released. A second copy of a flit that is
@@ -340,8 +350,8 @@ written (gate passed)              slot becomes valid. If ``s >= H``, every
                                    ``H = s + 1``
 not written, behind D, or in       duplicate: discarded, RX_DUPS
 ``[D, H)``
-not written, in ``[H, D +          discarded, RX_DISCARDS. Every number from
-RX_FLITS)``                        H to ``s`` is a hole (``s`` included) and
+not written, in                    discarded, RX_DISCARDS. Every number from
+``[H, D + RX_FLITS)``              H to ``s`` is a hole (``s`` included) and
                                    ``H = s + 1``
 past window                        discarded, RX_DISCARDS. Every number from
                                    H to ``D + RX_FLITS - 1`` is a hole,
@@ -377,7 +387,9 @@ chosen when its beat 0 is built, in this order:
 #. a selective request for H after a bad flit, when one is due;
 #. a selective request for the lowest hole not yet requested.
 
-A request goes out once and then is no longer due. Each hole is requested
+A request goes out once and then is no longer due. A taken selective request
+marks its number requested only if it still lies in ``[D, H]``, and a
+request for H is dropped if H moves before it goes out. Each hole is requested
 once, and a selective request for H after a bad flit marks H as requested,
 so a hole at H found later is not requested again. A go-back-N request is
 made due by a flit or NOP past the window, and at most once until the
@@ -389,10 +401,10 @@ We do not send go-back-N merely because many holes are open. The window
 holds at most ``RX_FLITS`` holes, each is asked for in one header, and a
 window that overflows already triggers go-back-N.
 
-The re-request timer counts cycles while a hole is open or a go-back-N
-request has been sent since its last expiry. It restarts when the first hole
-is filled and at each expiry, and expires when it reaches ``REQ_TIMEOUT``
-(0 acts as 1). At expiry every open hole counts as not requested again, so
+The re-request timer counts cycles while a hole is open or go-back-N is
+blocked by the once-per-timeout rule. It restarts when the ack sent moves and
+at each expiry (an ack that moves in the cycle of an expiry prevents it), and
+expires when it reaches ``REQ_TIMEOUT`` (0 acts as 1). At expiry every open hole counts as not requested again, so
 they are asked for again, lowest first, and go-back-N is allowed again. The
 timer is shared by all holes, so a hole opened shortly before an expiry is
 asked for again early, and its flit may arrive twice (the second copy is a
@@ -431,8 +443,9 @@ Where two events meet on one slot, pointer or resource, the outcome is:
 * An ack and a request in one header: the ack is applied first and the
   request is checked against the window that remains.
 * A replay timer expiry during a replay restarts go-back-N from the oldest
-  held flit. An expiry and a peer go-back-N request in one cycle: the expiry
-  wins. An ack that moves in the cycle the timer would expire prevents the
+  held flit. An expiry and a peer go-back-N or selective request in one
+  cycle: the expiry wins, and the request is dropped without a count, because
+  the replay covers every held flit. An ack that moves in the cycle the timer would expire prevents the
   expiry.
 * A protocol beat into a slot released by an ack: the slot takes beats from
   the cycle after the release.
