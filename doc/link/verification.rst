@@ -5,7 +5,7 @@ The link layer is verified in four ways. The replay protocol was model-checked
 in Murphi before the receive-order and scheduler RTL was written. Every unit
 has a testbench of its own with an independent model. Two ``acf_link``
 instances run back to back against a transaction-level reference model,
-written from the specification by verifiers who did not read the RTL. One
+written from the specification alone, without the RTL. One
 test runs the link through two codecs. Bound checkers carry the units'
 invariants as concurrent assertions in every run. The link's tests are in the
 regression list with the codec's (names starting ``link_``), and CI runs them
