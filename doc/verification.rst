@@ -444,7 +444,9 @@ top-level builds, the two model tests, the reset test from X and the three
 longest top-level tests of the default build (``top_uc1_random``,
 ``top_uc2_rate`` and ``top_uc5_encoder``), which take 550, 145 and 190 CPU
 seconds in Verilator and about a quarter to a third of that in the
-simulator. The other tests reach everything those three cover. A test that
+simulator. The other tests reach everything those three cover. The link
+layer's tests (``link_*``, see its own verification page) also run in
+``make test-rest``, until the link's coverage joins CI. A test that
 fails in either target fails CI, with the same closing-line rule and the
 same assertions, and ``make ci`` ends with one closing line over every test.
 
