@@ -32,7 +32,7 @@ module acf_ram_1r1w #(
       // Rows above 128 go to further banks of macro columns. The bank of a
       // read is registered with the address, so the data still comes one
       // cycle after the read.
-      wire [COLS*MACRO_BITS-1:0] wr_data_padded;
+      wire [COLS*MACRO_BITS-1:0] wr_data_cols;
       wire [BANKS*COLS*MACRO_BITS-1:0] rd_data_banks;
       wire [MACRO_ADDR_W-1:0] row_wr;
       wire [MACRO_ADDR_W-1:0] row_rd;
@@ -40,7 +40,7 @@ module acf_ram_1r1w #(
       wire [BANK_W-1:0] bank_rd;
       reg [BANK_W-1:0] bank_rd_q;
 
-      assign wr_data_padded = {{(COLS * MACRO_BITS - WIDTH) {1'b0}}, wr_data};
+      assign wr_data_cols = {{(COLS * MACRO_BITS - WIDTH) {1'b0}}, wr_data};
       assign row_wr = wr_addr[MACRO_ADDR_W-1:0];
       assign row_rd = rd_addr[MACRO_ADDR_W-1:0];
       assign bank_wr = wr_addr[ADDR_W-1:MACRO_ADDR_W];
@@ -67,7 +67,7 @@ module acf_ram_1r1w #(
               .wen_in(wr_en_bank),
               .raddr_in(row_rd),
               .waddr_in(row_wr),
-              .wdata_in(wr_data_padded[col*MACRO_BITS+:MACRO_BITS]),
+              .wdata_in(wr_data_cols[col*MACRO_BITS+:MACRO_BITS]),
               .wmask_in({MACRO_BITS{1'b1}}),
               .rdata_out(rd_data_banks[(bank*COLS+col)*MACRO_BITS+:MACRO_BITS])
           );
