@@ -32,17 +32,18 @@ of the RTL, at ``FLIT_BEATS`` 2 and 3.
 ================ ====================================== ========== ========
 Run              Sizes                                  States     Time
 ================ ====================================== ========== ========
-msg-small-sel    TX 2, RX 2, 3 flits across the wrap,   5,151,514  39 s
+msg-small-sel    TX 2, RX 2, 3 flits across the wrap,   5,151,514  31 s
                  two flits in the receiver, old flits
-msg-small-gbn    the same, go-back-N only               849,374    5 s
-msg-tx4-rx2      TX 4, RX 2, 3 flits, both modes        3,138,539  19 s
-msg-tx4-rx4      TX 4, RX 4, 3 flits, both modes        3,639,050  31 s
-msg-progress     TX 2, RX 2, liveness                   1,960,884  72 s
-pipe-beats2      FLIT_BEATS 2                           368,546    9 s
-pipe-beats3      FLIT_BEATS 3                           574,430    15 s
+msg-small-gbn    the same, go-back-N only               849,374    4 s
+msg-tx4-rx2      TX 4, RX 2, 3 flits, both modes        3,138,539  16 s
+msg-tx4-rx4      TX 4, RX 4, 3 flits, both modes        3,639,050  28 s
+msg-progress     TX 2, RX 2, liveness                   1,960,884  59 s
+pipe-beats2      FLIT_BEATS 2                           368,546    8 s
+pipe-beats3      FLIT_BEATS 3                           574,430    12 s
 ================ ====================================== ========== ========
 
-Times are on eight cores on a shared machine. No run found a fault in the
+``make model`` took 4 minutes 38 seconds on eight cores, compilation
+included. No run found a fault in the
 rules of the specification. What the modeller had to decide is in the
 specification (the ack is one below the first claimed or empty slot, the
 gate stays closed until the first INIT is decided, the selective queue is
