@@ -113,7 +113,7 @@ channel models with a settable delay (round trips of about 40 to 400 cycles)
 and random line-ready patterns. The channels break flits with bit flips,
 poison, cut flits and stray beats, at random rates or in bursts, and can aim
 at acks, requests, replays, NOPs and INITs. Every port of both ends is
-recorded each cycle and checked 24 cycles later against the reference model
+recorded each cycle and checked 64 cycles later against the reference model
 (``dv/link/model``): every payload flit offered at either end leaves the
 other end exactly once, in order and bit-exact with the link's fields zero,
 every flit sent has a correct CRC and a header that follows the rules (an ack
