@@ -30,10 +30,14 @@
 #define ACF_LINK_CTRL_CLEAR_MASK 0x00000002u
 
 #define ACF_LINK_STATUS 0x00Cu  /* RW: Status */
-#define ACF_LINK_STATUS_RETRAIN_SHIFT 0u  /* sticky retrain request */
+#define ACF_LINK_STATUS_RETRAIN_SHIFT 0u  /* sticky retrain request, replay limit reached */
 #define ACF_LINK_STATUS_RETRAIN_MASK 0x00000001u
 #define ACF_LINK_STATUS_LINK_UP_SHIFT 1u  /* link start is complete */
 #define ACF_LINK_STATUS_LINK_UP_MASK 0x00000002u
+#define ACF_LINK_STATUS_PEER_RESTART_SHIFT 2u  /* sticky retrain request, INIT without init_seen after link up */
+#define ACF_LINK_STATUS_PEER_RESTART_MASK 0x00000004u
+#define ACF_LINK_STATUS_NO_INIT_SHIFT 3u  /* sticky retrain request, payload or NOP before the first INIT */
+#define ACF_LINK_STATUS_NO_INIT_MASK 0x00000008u
 
 #define ACF_LINK_REPLAY_TIMEOUT 0x010u  /* RW: Replay timer */
 #define ACF_LINK_REPLAY_TIMEOUT_CYCLES_SHIFT 0u  /* cycles to expiry, 0 acts as 1, reset 1024 */
@@ -82,5 +86,9 @@
 #define ACF_LINK_RX_IGNORED_HI 0x0A4u
 #define ACF_LINK_RX_DISCARDS_LO 0x0A8u  /* good payload flits discarded past the window or not written by the gate */
 #define ACF_LINK_RX_DISCARDS_HI 0x0ACu
+#define ACF_LINK_PEER_RESTARTS_LO 0x0B0u  /* good INITs without init_seen after link up */
+#define ACF_LINK_PEER_RESTARTS_HI 0x0B4u
+#define ACF_LINK_NO_INIT_LO 0x0B8u  /* good payload flits and NOPs after the hold-off and before the first INIT */
+#define ACF_LINK_NO_INIT_HI 0x0BCu
 
 #endif /* ACF_LINK_REGS_H */

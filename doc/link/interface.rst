@@ -65,7 +65,8 @@ rx_out_valid    out   1          protocol receive transfer valid
 rx_out_sof      out   1          first transfer of a flit
 rx_out_data     out   2*LINE_W   two beats of a flit
 link_up         out   1          link start is complete (see Link start)
-retrain_req     out   1          sticky retrain request, as STATUS.RETRAIN
+retrain_req     out   1          sticky retrain request, the OR of
+                                 STATUS.RETRAIN, PEER_RESTART and NO_INIT
 psel .. pslverr APB4             32-bit APB4 slave, 12-bit address,
                                  ``pprot`` ignored
 =============== ===== ========== =============================================
@@ -204,12 +205,40 @@ a count after it. Both sequence
 spaces start at 0 and the receive window at D = H = 0, so the first ack sent
 is all ones.
 
-A reset of one end alone is not a supported way to restart the link. The
-other end sees INITs in the middle of traffic and ignores and counts them.
-If it holds flits that are not acknowledged, it gets no more acks, replays
-until ``REPLAY_LIMIT`` expiries have passed and raises ``retrain_req``. An
-end that has nothing outstanding only counts the INITs in RX_IGNORED, which
-software can watch. The integrator then resets both ends.
+A reset of one end alone is not a supported way to restart the link, but
+each end notices it at once and raises ``retrain_req``, so that the
+integrator can reset both ends. Two facts make this possible. The peer's
+``init_seen`` bit never goes from 1 back to 0 without a reset, and the peer
+sends payload flits and NOPs only after it has received our INIT. So:
+
+* An end that is up and receives a good INIT with ``init_seen`` clear knows
+  that the peer has restarted. It sets STATUS.PEER_RESTART and counts the
+  INIT in PEER_RESTARTS.
+* An end whose hold-off is over, that has not yet received a good INIT, and
+  that receives a good payload flit or NOP knows that the peer did not
+  restart with it. It sets STATUS.NO_INIT and counts the flit in NO_INIT.
+
+Both flits are also ignored and counted in RX_IGNORED, like every INIT after
+link up and every flit before the first good INIT. ``retrain_req`` rises
+within 6 cycles of the last beat on ``line_rx`` of such a flit. A good INIT
+with ``init_seen`` set that arrives after link up is normal at a start and
+is only counted in RX_IGNORED.
+
+When end B alone is reset, with both lines ready and clean and a one-way
+delay of ``d`` cycles from B's ``line_tx`` to A's ``line_rx``, this gives two
+bounds, counted from the cycle B's reset ends. A raises ``retrain_req``
+within ``d + FLIT_BEATS + 14`` cycles, on B's first INIT. B raises it within
+``INIT_HOLDOFF + FLIT_BEATS + 7`` cycles, on the first flit from A whose last
+beat arrives after B's hold-off. A keeps whatever it holds, its replay timer
+runs as usual, and neither end comes up until both have been reset.
+
+At a reset of both ends, the hold-off must cover the one-way delay plus the
+time by which the peer's reset ends after this end's. A shorter hold-off
+lets a payload flit or NOP that the peer sent before its reset arrive after
+the hold-off and set NO_INIT. An end that receives the peer's INIT while it
+is still up, before its own reset, may set PEER_RESTART, which its own reset
+then clears. From the end of the later reset, neither end raises
+``retrain_req``.
 
 Transmit
 --------
@@ -450,7 +479,8 @@ Where two events meet on one slot, pointer or resource, the outcome is:
 * A protocol beat into a slot released by an ack: the slot takes beats from
   the cycle after the release.
 * A write of one to STATUS.RETRAIN in the cycle the limit is reached: the
-  bit stays set.
+  bit stays set. The same holds for STATUS.PEER_RESTART and STATUS.NO_INIT
+  and the flits that set them.
 * A counter event in the cycle of a CLEAR write: the event is counted or not
   (the order is free).
 
@@ -465,6 +495,10 @@ bad CRC, poison, or flit cut by SOF  bad flit: no window change, request for  RX
 beat without SOF outside a flit      dropped                                  STRAY_BEATS
 good flit before the first good INIT ignored                                  RX_IGNORED
 good INIT after link up              ignored                                  RX_IGNORED
+good INIT without ``init_seen``      ignored, sticky retrain request          RX_IGNORED,
+after link up                        (PEER_RESTART)                           PEER_RESTARTS
+good payload flit or NOP after the   ignored, sticky retrain request          RX_IGNORED,
+hold-off, before the first good INIT (NO_INIT)                                NO_INIT
 duplicate payload flit               discarded                                RX_DUPS
 payload flit past the window         discarded, go-back-N from the first hole RX_DISCARDS
 payload flit not written by the gate discarded, becomes a hole                RX_DISCARDS
@@ -500,7 +534,9 @@ Offset  Name             Access Contents
                                 [23:16] log2 TX_FLITS, [31:24] log2 RX_FLITS
 0x008   CTRL             RW     [0] SEL_EN (reset 1), [1] CLEAR (writing 1
                                 clears every counter, reads 0)
-0x00C   STATUS           mixed  [0] RETRAIN (RW1C), [1] LINK_UP (RO)
+0x00C   STATUS           mixed  [0] RETRAIN (RW1C), replay limit reached,
+                                [1] LINK_UP (RO), [2] PEER_RESTART (RW1C),
+                                [3] NO_INIT (RW1C)
 0x010   REPLAY_TIMEOUT   RW     [15:0] cycles, reset 1024
 0x014   REPLAY_LIMIT     RW     [7:0] expiries, reset 8
 0x018   REQ_TIMEOUT      RW     [15:0] cycles, reset 512
@@ -522,6 +558,9 @@ Offset  Name             Access Contents
                                 INITs after it
 0x0A8   RX_DISCARDS      RO     good payload flits discarded past the
                                 window or not written by the gate
+0x0B0   PEER_RESTARTS    RO     good INITs without ``init_seen`` after link up
+0x0B8   NO_INIT          RO     good payload flits and NOPs after the
+                                hold-off and before the first good INIT
 ======= ================ ====== ==============================================
 
 Each counter's high word sits 4 bytes above its low word. Fields not listed
@@ -531,7 +570,8 @@ Counter timing. Each event has a port cycle: the cycle its flit's beat 0
 is taken on ``line_tx`` for TX_PAYLOAD, TX_NOPS, TX_REPLAYS, REQ_SEL and
 REQ_GBN; the cycle of the SOF transfer on ``rx_out`` for RX_DELIVERED; the
 cycle of the flit's last beat on ``line_rx`` (or of the beat that cut it)
-for RX_BAD, RX_DUPS, RX_IGNORED, RX_DISCARDS, REQ_DROPS and ACK_ERRS; and the
+for RX_BAD, RX_DUPS, RX_IGNORED, RX_DISCARDS, PEER_RESTARTS, NO_INIT,
+REQ_DROPS and ACK_ERRS; and the
 beat's cycle for STRAY_BEATS. A counter moves 2 to 7 cycles after
 its event's port cycle, so a read includes every event whose port cycle is
 at least 8 cycles before the read's first access cycle, and none whose port
@@ -562,9 +602,15 @@ measure them named in the README.
 
 * Flits back to back at one beat per cycle each way, at 360 MHz.
 * On an idle line, the first line beat of a flit follows its last protocol
-  beat within 4 cycles. Because a NOP fills every idle slot, a flit can
-  also find a slot in progress, and then waits for it to end. A good in-order flit's first delivered transfer
-  follows its last line beat within 6 cycles.
+  beat within 4 cycles. Both are counted as the cycles in which the beats
+  are taken, with the line ready throughout. Because a NOP fills every idle
+  slot, the figure holds where the flit's last beat comes just as a slot
+  boundary is reached with nothing under way, which is the best of the
+  ``FLIT_BEATS`` phases against the NOP slots. At the other phases the flit
+  waits for the NOP in progress, up to ``FLIT_BEATS - 1`` cycles more, and
+  that wait is reported beside the target.
+* A good in-order flit's first delivered transfer follows its last line beat
+  within 6 cycles.
 * With no errors and a round trip of up to 400 cycles, every slot carries
   payload while the protocol layer offers it.
 * Saturated traffic, round trip 400 cycles, independent bad flits each way:

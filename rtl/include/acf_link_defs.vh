@@ -95,4 +95,6 @@ localparam integer EV_ACK_ERR = 10;
 localparam integer EV_STRAY = 11;
 localparam integer EV_IGNORED = 12;
 localparam integer EV_PAST = 13;
-localparam integer EVENTS = 14;
+localparam integer EV_PEER_RESTART = 14;
+localparam integer EV_NO_INIT = 15;
+localparam integer EVENTS = 16;

@@ -134,6 +134,8 @@ module acf_link #(
   wire rxo_ev_dup;
   wire rxo_ev_ignored;
   wire rxo_ev_past;
+  wire rxo_ev_peer_restart;
+  wire rxo_ev_no_init;
 
   // Registers
   wire cfg_sel_en;
@@ -142,6 +144,7 @@ module acf_link #(
   wire [TIMER_W-1:0] cfg_req_timeout;
   wire [TIMER_W-1:0] cfg_init_holdoff;
   wire reg_retrain_clear;
+  wire reg_retrain_req;
   wire [EVENTS-1:0] link_events;
 
   // Sizes the protocol relies on. A wrong build stops at elaboration on a
@@ -159,7 +162,7 @@ module acf_link #(
   endgenerate
 
   assign link_up = rxo_link_up;
-  assign retrain_req = sch_retrain;
+  assign retrain_req = reg_retrain_req;
 
   // Counter events
   assign link_events[EV_TX_PAYLOAD] = sch_ev_payload;
@@ -176,6 +179,8 @@ module acf_link #(
   assign link_events[EV_STRAY] = rxc_ev_stray;
   assign link_events[EV_IGNORED] = rxo_ev_ignored;
   assign link_events[EV_PAST] = rxo_ev_past;
+  assign link_events[EV_PEER_RESTART] = rxo_ev_peer_restart;
+  assign link_events[EV_NO_INIT] = rxo_ev_no_init;
 
   acf_link_tx_buf #(
       .LINE_W(LINE_W),
@@ -323,7 +328,9 @@ module acf_link #(
       .rxo_ev_bad(rxo_ev_bad),
       .rxo_ev_dup(rxo_ev_dup),
       .rxo_ev_ignored(rxo_ev_ignored),
-      .rxo_ev_past(rxo_ev_past)
+      .rxo_ev_past(rxo_ev_past),
+      .rxo_ev_peer_restart(rxo_ev_peer_restart),
+      .rxo_ev_no_init(rxo_ev_no_init)
   );
 
   acf_link_regs #(
@@ -353,6 +360,7 @@ module acf_link #(
       .cfg_req_timeout(cfg_req_timeout),
       .cfg_init_holdoff(cfg_init_holdoff),
       .reg_retrain_clear(reg_retrain_clear),
+      .reg_retrain_req(reg_retrain_req),
       .sch_retrain(sch_retrain),
       .rxo_link_up(rxo_link_up),
       .link_events(link_events)

@@ -31,6 +31,7 @@ module acf_link_regs #(
     cfg_req_timeout,
     cfg_init_holdoff,
     reg_retrain_clear,
+    reg_retrain_req,
     sch_retrain,
     rxo_link_up,
     link_events
@@ -63,6 +64,7 @@ module acf_link_regs #(
   output wire [TIMER_W-1:0] cfg_req_timeout;
   output wire [TIMER_W-1:0] cfg_init_holdoff;
   output wire reg_retrain_clear;
+  output wire reg_retrain_req;
 
   // Status and events
   input wire sch_retrain;
@@ -97,14 +99,17 @@ module acf_link_regs #(
   localparam integer CNT_STRAY_BEATS = 11;
   localparam integer CNT_RX_IGNORED = 12;
   localparam integer CNT_RX_DISCARDS = 13;
-  localparam integer COUNTERS = 14;
-  localparam integer COUNTER_SLOTS = 1 << COUNTER_SEL_W;
+  localparam integer CNT_PEER_RESTARTS = 14;
+  localparam integer CNT_NO_INIT = 15;
+  localparam integer COUNTERS = 16;
 
   // CTRL and STATUS bits
   localparam integer CTRL_SEL_EN = 0;
   localparam integer CTRL_CLEAR = 1;
   localparam integer STATUS_RETRAIN = 0;
   localparam integer STATUS_LINK_UP = 1;
+  localparam integer STATUS_PEER_RESTART = 2;
+  localparam integer STATUS_NO_INIT = 3;
 
   localparam [31:0] PARAMS_VALUE = {RX_W[7:0], TX_W[7:0], SEQ_W[7:0], FLIT_BEATS[7:0]};
 
@@ -119,6 +124,8 @@ module acf_link_regs #(
   reg [TIMER_W-1:0] reg_req_timeout_q;
   reg [TIMER_W-1:0] reg_init_holdoff_q;
   reg reg_retrain_clear_q;
+  reg reg_peer_restart_q;
+  reg reg_no_init_q;
 
   // APB access phases
   wire apb_first = psel && penable && apb_setup_seen && !apb_ready_q;
@@ -197,6 +204,23 @@ module acf_link_regs #(
   assign counter_event[CNT_STRAY_BEATS] = link_events[EV_STRAY];
   assign counter_event[CNT_RX_IGNORED] = link_events[EV_IGNORED];
   assign counter_event[CNT_RX_DISCARDS] = link_events[EV_PAST];
+  assign counter_event[CNT_PEER_RESTARTS] = link_events[EV_PEER_RESTART];
+  assign counter_event[CNT_NO_INIT] = link_events[EV_NO_INIT];
+
+  // Retrain causes of a reset of one end alone, sticky until written with
+  // one. A cause in the cycle of the write stays set.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_peer_restart_q <= 1'b0;
+      reg_no_init_q <= 1'b0;
+    end else begin
+      if (link_events[EV_PEER_RESTART]) reg_peer_restart_q <= 1'b1;
+      else if (write_status && pwdata[STATUS_PEER_RESTART]) reg_peer_restart_q <= 1'b0;
+
+      if (link_events[EV_NO_INIT]) reg_no_init_q <= 1'b1;
+      else if (write_status && pwdata[STATUS_NO_INIT]) reg_no_init_q <= 1'b0;
+    end
+  end
 
   // Events and CLEAR registered together, so the 48-bit adders start at a
   // flop. An event registered in the cycle of the clear is dropped.
@@ -231,12 +255,8 @@ module acf_link_regs #(
     end
   endgenerate
 
-  // Read data
-  // Padded to a power of two so that every select reads a defined value
-  wire [COUNTER_SLOTS*CNT_W-1:0] counter_slots = {
-    {((COUNTER_SLOTS - COUNTERS) * CNT_W) {1'b0}}, reg_counts
-  };
-  wire [CNT_W-1:0] counter_value = counter_slots[counter_sel*CNT_W+:CNT_W];
+  // Read data. The sixteen counters fill the counter select.
+  wire [CNT_W-1:0] counter_value = reg_counts[counter_sel*CNT_W+:CNT_W];
   reg [31:0] read_value;
 
   always @(*) begin
@@ -247,6 +267,8 @@ module acf_link_regs #(
     if (sel_status) begin
       read_value[STATUS_RETRAIN] = sch_retrain;
       read_value[STATUS_LINK_UP] = rxo_link_up;
+      read_value[STATUS_PEER_RESTART] = reg_peer_restart_q;
+      read_value[STATUS_NO_INIT] = reg_no_init_q;
     end
     if (sel_replay_timeout) read_value[TIMER_W-1:0] = reg_replay_timeout_q;
     if (sel_replay_limit) read_value[LIMIT_W-1:0] = reg_replay_limit_q;
@@ -286,5 +308,6 @@ module acf_link_regs #(
   assign cfg_req_timeout = reg_req_timeout_q;
   assign cfg_init_holdoff = reg_init_holdoff_q;
   assign reg_retrain_clear = reg_retrain_clear_q;
+  assign reg_retrain_req = sch_retrain || reg_peer_restart_q || reg_no_init_q;
 
 endmodule

@@ -46,7 +46,9 @@ module acf_link_rx_order #(
     rxo_ev_bad,
     rxo_ev_dup,
     rxo_ev_ignored,
-    rxo_ev_past
+    rxo_ev_past,
+    rxo_ev_peer_restart,
+    rxo_ev_no_init
 );
 
   `include "acf_link_defs.vh"
@@ -106,6 +108,8 @@ module acf_link_rx_order #(
   output wire rxo_ev_dup;
   output wire rxo_ev_ignored;
   output wire rxo_ev_past;
+  output wire rxo_ev_peer_restart;
+  output wire rxo_ev_no_init;
 
   // Window state
   reg [SEQ_W-1:0] rxo_d_q;
@@ -160,6 +164,8 @@ module acf_link_rx_order #(
   reg rxo_ev_dup_q;
   reg rxo_ev_ignored_q;
   reg rxo_ev_past_q;
+  reg rxo_ev_peer_restart_q;
+  reg rxo_ev_no_init_q;
 
   wire [SEQ_W-1:0] rxo_span;
   wire [RX_W-1:0] rxo_d_slot;
@@ -187,6 +193,8 @@ module acf_link_rx_order #(
   wire rxo_traffic;
   wire rxo_up_now;
   wire rxo_ignored;
+  wire rxo_peer_restart;
+  wire rxo_no_init;
   wire rxo_below_h;
   wire rxo_behind;
   wire rxo_in_range;
@@ -362,6 +370,14 @@ module acf_link_rx_order #(
       rxo_traffic;
   assign rxo_ignored = rxo_good && (rxo_holding ||
       (rxo_init_seen_q ? (rxo_link_up_q && rxo_is_init) : !rxo_is_init));
+
+  // Reset of one end alone. A peer's seen bit only clears at its reset, and a
+  // peer sends payload or NOP only after it has seen our INIT, so either case
+  // means that one end restarted without the other.
+  assign rxo_peer_restart = rxo_good && rxo_link_up_q && rxo_is_init &&
+      !rxc_res[RES_INIT_SEEN];
+  assign rxo_no_init = rxo_good && !rxo_holding && !rxo_init_seen_q &&
+      (rxo_is_payload || rxo_is_nop);
 
   // Payload and NOP rules
   assign rxo_below_h = rxo_res_offset < rxo_span;
@@ -596,6 +612,8 @@ module acf_link_rx_order #(
       rxo_ev_dup_q <= 1'b0;
       rxo_ev_ignored_q <= 1'b0;
       rxo_ev_past_q <= 1'b0;
+      rxo_ev_peer_restart_q <= 1'b0;
+      rxo_ev_no_init_q <= 1'b0;
     end else begin
       rxo_peer_ack_valid_q <= rxo_traffic;
       rxo_peer_req_valid_q <= rxo_traffic && rxc_res[RES_REQ_VALID];
@@ -608,6 +626,8 @@ module acf_link_rx_order #(
       rxo_ev_dup_q <= rxo_dup;
       rxo_ev_ignored_q <= rxo_ignored;
       rxo_ev_past_q <= rxo_ahead || rxo_past_flit;
+      rxo_ev_peer_restart_q <= rxo_peer_restart;
+      rxo_ev_no_init_q <= rxo_no_init;
     end
   end
 
@@ -630,5 +650,7 @@ module acf_link_rx_order #(
   assign rxo_ev_dup = rxo_ev_dup_q;
   assign rxo_ev_ignored = rxo_ev_ignored_q;
   assign rxo_ev_past = rxo_ev_past_q;
+  assign rxo_ev_peer_restart = rxo_ev_peer_restart_q;
+  assign rxo_ev_no_init = rxo_ev_no_init_q;
 
 endmodule
