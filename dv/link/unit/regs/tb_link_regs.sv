@@ -12,7 +12,7 @@ module tb_link_regs;
   `include "acf_link_defs.vh"
 
   // Counters in register order, each as the event bit that feeds it
-  localparam int COUNTERS = 14;
+  localparam int COUNTERS = 16;
   localparam int COUNTER_EVENT[COUNTERS] = '{
       EV_TX_PAYLOAD,
       EV_TX_NOP,
@@ -27,7 +27,9 @@ module tb_link_regs;
       EV_ACK_ERR,
       EV_STRAY,
       EV_IGNORED,
-      EV_PAST
+      EV_PAST,
+      EV_PEER_RESTART,
+      EV_NO_INIT
   };
   localparam logic [31:0] ID_VALUE = 32'hACF1_0001;
   localparam logic [31:0] PARAMS_VALUE = {8'd6, 8'd7, 8'd10, 8'd8};
@@ -51,6 +53,7 @@ module tb_link_regs;
   logic [TIMER_W-1:0] cfg_req_timeout;
   logic [TIMER_W-1:0] cfg_init_holdoff;
   logic reg_retrain_clear;
+  logic reg_retrain_req;
   logic sch_retrain;
   logic rxo_link_up;
   logic [EVENTS-1:0] link_events;
@@ -84,6 +87,7 @@ module tb_link_regs;
       .cfg_req_timeout(cfg_req_timeout),
       .cfg_init_holdoff(cfg_init_holdoff),
       .reg_retrain_clear(reg_retrain_clear),
+      .reg_retrain_req(reg_retrain_req),
       .sch_retrain(sch_retrain),
       .rxo_link_up(rxo_link_up),
       .link_events(link_events)
@@ -117,6 +121,8 @@ module tb_link_regs;
   logic [15:0] m_req_timeout;
   logic [15:0] m_init_holdoff;
   logic m_retrain_clear;
+  logic m_peer_restart;
+  logic m_no_init;
 
   // Counter model from the timing rule: a pulse in cycle e shows in reads
   // whose first access cycle is e + 2 or later, and a CLEAR write whose
@@ -139,6 +145,10 @@ module tb_link_regs;
   int cov_high_reads;
   int cov_capture_other;
   int cov_first_cycle_access;
+  int cov_cause_set;
+  int cov_cause_cleared;
+  int cov_cause_kept;
+  int cov_cause_masked;
 
   task automatic fail(string what);
     errors++;
@@ -173,7 +183,7 @@ module tb_link_regs;
       'h000: return ID_VALUE;
       'h004: return PARAMS_VALUE;
       'h008: return {31'd0, m_sel_en};
-      'h00C: return {30'd0, rxo_link_up, sch_retrain};
+      'h00C: return {28'd0, m_no_init, m_peer_restart, rxo_link_up, sch_retrain};
       'h010: return {16'd0, m_replay_timeout};
       'h014: return {24'd0, m_replay_limit};
       'h018: return {16'd0, m_req_timeout};
@@ -198,6 +208,8 @@ module tb_link_regs;
     m_req_timeout = 16'd512;
     m_init_holdoff = 16'd1024;
     m_retrain_clear = 1'b0;
+    m_peer_restart = 1'b0;
+    m_no_init = 1'b0;
     cycle = 0;
     clear_cycle = -1;
     for (int i = 0; i < COUNTERS; i++) begin
@@ -214,11 +226,13 @@ module tb_link_regs;
     int word;
     int index;
     bit retrain_clear;
+    logic [3:0] status_clear;
 
     first = psel && penable && m_seen && !m_ready;
     done = psel && penable && m_ready;
     word = int'(paddr) & ~3;
     retrain_clear = 1'b0;
+    status_clear = 4'd0;
 
     // A clear shows from the second cycle after its write
     if (clear_cycle >= 0 && clear_cycle == cycle - 2) begin
@@ -250,7 +264,8 @@ module tb_link_regs;
           end
         end
         'h00C: begin
-          retrain_clear = pstrb[0] && pwdata[0];
+          if (pstrb[0]) status_clear = pwdata[3:0];
+          retrain_clear = status_clear[0];
           if (retrain_clear) cov_retrain_clear++;
         end
         'h010: m_replay_timeout = merge({16'd0, m_replay_timeout}, pwdata, pstrb) [15:0];
@@ -260,6 +275,12 @@ module tb_link_regs;
         default: ;
       endcase
     end
+
+    // Retrain causes: a pulse in the cycle of a clearing write wins
+    if (link_events[EV_PEER_RESTART]) m_peer_restart = 1'b1;
+    else if (status_clear[2]) m_peer_restart = 1'b0;
+    if (link_events[EV_NO_INIT]) m_no_init = 1'b1;
+    else if (status_clear[3]) m_no_init = 1'b0;
 
     // Event pulses of this cycle
     for (int i = 0; i < COUNTERS; i++) begin
@@ -297,19 +318,42 @@ module tb_link_regs;
     if (cfg_init_holdoff !== m_init_holdoff) fail("cfg_init_holdoff");
     if (reg_retrain_clear !== m_retrain_clear)
       fail($sformatf("reg_retrain_clear %b, model %b", reg_retrain_clear, m_retrain_clear));
+    if (reg_retrain_req !== (sch_retrain || m_peer_restart || m_no_init))
+      fail($sformatf("reg_retrain_req %b with sch_retrain %b, PEER_RESTART %b, NO_INIT %b",
+                     reg_retrain_req, sch_retrain, m_peer_restart, m_no_init));
     if (errors != errors_before) cycles_failed++;
   end
 
-  // Event pulses and status inputs
+  // Event pulses and status inputs. Cycle k is the one that ends at clock
+  // edge k, so the cycle that starts at a falling edge is edges + 1.
   int event_pct;
+  int cause_per_mille;
+  bit inputs_held;
+  logic [1:0] cause_plan[longint];
+  longint edges = 0;
+
+  always @(posedge clk) edges <= edges + 1;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       link_events <= '0;
     end else begin
       for (int i = 0; i < EVENTS; i++) link_events[i] <= rnd(100) < event_pct;
-      if (rnd(16) == 0) sch_retrain <= rnd(2);
-      if (rnd(16) == 0) rxo_link_up <= rnd(2);
+
+      // The retrain causes are rare, so their sticky bits are seen clear too
+      if (cause_plan.exists(edges + 1)) begin
+        link_events[EV_PEER_RESTART] <= cause_plan[edges+1][0];
+        link_events[EV_NO_INIT] <= cause_plan[edges+1][1];
+        cause_plan.delete(edges + 1);
+      end else begin
+        link_events[EV_PEER_RESTART] <= rnd(1000) < cause_per_mille;
+        link_events[EV_NO_INIT] <= rnd(1000) < cause_per_mille;
+      end
+
+      if (!inputs_held) begin
+        if (rnd(16) == 0) sch_retrain <= rnd(2);
+        if (rnd(16) == 0) rxo_link_up <= rnd(2);
+      end
     end
   end
 
@@ -368,6 +412,8 @@ module tb_link_regs;
     if (value !== {8'd6, 8'd7, 8'd10, 8'd8}) fail($sformatf("PARAMS 0x%08x", value));
     read_reg(12'h008, value);
     if (value !== 32'h0000_0001) fail($sformatf("CTRL 0x%08x after reset", value));
+    read_reg(12'h00C, value);
+    if (value[31:2] !== 30'd0) fail($sformatf("STATUS 0x%08x after reset", value));
     read_reg(12'h010, value);
     if (value !== 32'd1024) fail($sformatf("REPLAY_TIMEOUT %0d after reset", value));
     read_reg(12'h014, value);
@@ -475,7 +521,9 @@ module tb_link_regs;
         10: dut.g_counter[10].count_q = value;
         11: dut.g_counter[11].count_q = value;
         12: dut.g_counter[12].count_q = value;
-        default: dut.g_counter[13].count_q = value;
+        13: dut.g_counter[13].count_q = value;
+        14: dut.g_counter[14].count_q = value;
+        default: dut.g_counter[15].count_q = value;
       endcase
       m_offset[i] = value;
       m_base[i] = m_total[i];
@@ -492,7 +540,7 @@ module tb_link_regs;
       write_reg(12'h008, {30'd0, 1'b1, 1'(rnd(2))}, 4'h1);
       if (rnd(2) == 0) idle(rnd(3));
       read_reg(12'(12'h040 + 8 * rnd(COUNTERS)), rdata);
-      write_reg(12'h00C, 32'(rnd(4)), 4'(rnd(16)));
+      write_reg(12'h00C, 32'(rnd(16)), 4'(rnd(16)));
       write_reg(12'h00C, 32'h1, 4'h1);
       read_reg(12'h00C, rdata);
       // A CLEAR without pstrb[0] has no effect
@@ -500,12 +548,161 @@ module tb_link_regs;
     end
   endtask
 
+  // A STATUS write with a cause pulse planned at an offset from the cycle in
+  // which the write applies, its second access cycle
+  task automatic status_write_with_pulse(logic [31:0] data, logic [3:0] strb, logic [1:0] causes,
+                                         int offset);
+    longint apply;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h00C;
+    pwdata = data;
+    pstrb = strb;
+    pprot = 3'(rnd(8));
+    apply = edges + 3;
+    cause_plan[apply+offset] = causes;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    if (!pready) fail("STATUS write without pready in its second access cycle");
+  endtask
+
+  task automatic expect_status(logic [1:0] causes, string what);
+    logic [31:0] value;
+    read_reg(12'h00C, value);
+    if (value[3:2] !== causes)
+      fail($sformatf("%s: STATUS causes %b, expected %b", what, value[3:2], causes));
+    if (value[31:4] !== 28'd0) fail($sformatf("%s: STATUS 0x%08x", what, value));
+  endtask
+
+  task automatic pulse_causes(logic [1:0] causes);
+    cause_plan[edges+2] = causes;
+    idle(1);
+  endtask
+
+  // Retrain causes with every other input quiet: set, cleared one at a
+  // time, a pulse next to the clearing write, the byte strobe, the counters
+  // and reg_retrain_req
+  task automatic check_retrain_causes();
+    int saved_pct;
+    int saved_causes;
+    int restarts;
+    int no_inits;
+    logic [31:0] value;
+    saved_pct = event_pct;
+    saved_causes = cause_per_mille;
+    event_pct = 0;
+    cause_per_mille = 0;
+    inputs_held = 1'b1;
+    idle(4);
+    sch_retrain = 1'b0;
+    rxo_link_up = 1'b0;
+    write_reg(12'h00C, 32'hF, 4'h1);
+    idle(2);
+    expect_status(2'b00, "after clearing");
+    if (reg_retrain_req !== 1'b0) fail("reg_retrain_req with no cause");
+
+    for (int bit_index = 0; bit_index < 2; bit_index++) begin
+      logic [1:0] cause;
+      logic [1:0] other;
+      cause = 2'b01 << bit_index;
+      other = ~cause;
+      pulse_causes(cause);
+      idle(1);
+      expect_status(cause, "one pulse");
+      if (reg_retrain_req !== 1'b1) fail("reg_retrain_req low with a cause set");
+      cov_cause_set++;
+
+      // Masked by pstrb, then the other bit's clear, then its own
+      write_reg(12'h00C, 32'h0000_000C, 4'hE);
+      expect_status(cause, "write without byte 0");
+      cov_cause_masked++;
+      write_reg(12'h00C, {28'd0, other, 2'b11}, 4'h1);
+      expect_status(cause, "write of one to the other cause");
+      write_reg(12'h00C, 32'hFFFF_FFF0, 4'hF);
+      expect_status(cause, "write of zero");
+      write_reg(12'h00C, {28'd0, cause, 2'b00}, 4'h1);
+      expect_status(2'b00, "write of one");
+      if (reg_retrain_req !== 1'b0) fail("reg_retrain_req after the cause was cleared");
+      cov_cause_cleared++;
+
+      // A pulse one cycle before the write is cleared by it, and a pulse in
+      // the write's cycle or the one after stays
+      for (int offset = -1; offset <= 1; offset++) begin
+        pulse_causes(cause);
+        idle(1);
+        status_write_with_pulse({28'd0, cause, 2'b00}, 4'h1, cause, offset);
+        idle(2);
+        if (offset < 0) begin
+          expect_status(2'b00, "pulse before the clearing write");
+        end else begin
+          expect_status(cause, $sformatf("pulse %0d cycles after the clearing write", offset));
+          if (offset == 0) cov_cause_kept++;
+          write_reg(12'h00C, 32'hC, 4'h1);
+        end
+      end
+    end
+
+    // Both at once, one cleared against a pulse of the other
+    pulse_causes(2'b11);
+    idle(1);
+    expect_status(2'b11, "both pulsed");
+    status_write_with_pulse(32'hC, 4'h1, 2'b10, 0);
+    idle(2);
+    expect_status(2'b10, "both cleared against a NO_INIT pulse");
+    write_reg(12'h00C, 32'h8, 4'h1);
+    expect_status(2'b00, "NO_INIT cleared");
+
+    // The scheduler's request alone
+    @(negedge clk);
+    sch_retrain = 1'b1;
+    #1;
+    if (reg_retrain_req !== 1'b1) fail("reg_retrain_req low with sch_retrain");
+    @(negedge clk);
+    sch_retrain = 1'b0;
+    #1;
+    if (reg_retrain_req !== 1'b0) fail("reg_retrain_req high after sch_retrain fell");
+
+    // Counters, counted here from the pulses sent
+    write_reg(12'h008, 32'h3, 4'h1);
+    idle(4);
+    restarts = 0;
+    no_inits = 0;
+    for (int i = 0; i < 40; i++) begin
+      logic [1:0] causes;
+      causes = 2'(rnd(4));
+      restarts += causes[0];
+      no_inits += causes[1];
+      pulse_causes(causes);
+      if (rnd(2) == 0) idle(rnd(3));
+    end
+    idle(8);
+    read_reg(12'h0B0, value);
+    if (value !== restarts) fail($sformatf("PEER_RESTARTS %0d, %0d pulses", value, restarts));
+    read_reg(12'h0B4, value);
+    if (value !== 0) fail($sformatf("PEER_RESTARTS high word %0d", value));
+    read_reg(12'h0B8, value);
+    if (value !== no_inits) fail($sformatf("NO_INIT %0d, %0d pulses", value, no_inits));
+    read_reg(12'h0BC, value);
+    if (value !== 0) fail($sformatf("NO_INIT high word %0d", value));
+    write_reg(12'h00C, 32'hC, 4'h1);
+
+    inputs_held = 1'b0;
+    event_pct = saved_pct;
+    cause_per_mille = saved_causes;
+  endtask
+
   // Reset while an access is under way: the access phase held through
   // reset gets no pready, and an access in the first cycle after reset
   // completes normally
   task automatic reset_in_access();
     int saved_pct;
+    int saved_causes;
     saved_pct = event_pct;
+    saved_causes = cause_per_mille;
+    cause_plan[edges+2] = 2'b11;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -516,8 +713,10 @@ module tb_link_regs;
     @(negedge clk);
     penable = 1'b1;
     if (rnd(2) == 0) @(negedge clk);
+    if (m_peer_restart !== 1'b1 || m_no_init !== 1'b1) fail("retrain causes not set before reset");
     rst_n = 1'b0;
     event_pct = 0;
+    cause_per_mille = 0;
     repeat (2 + rnd(3)) @(negedge clk);
     rst_n = 1'b1;
     if (rnd(2) == 0) begin
@@ -546,6 +745,7 @@ module tb_link_regs;
     penable = 1'b0;
     check_reset_values();
     event_pct = saved_pct;
+    cause_per_mille = saved_causes;
   endtask
 
   initial begin
@@ -565,6 +765,12 @@ module tb_link_regs;
     cov_capture_other = 0;
     cov_first_cycle_access = 0;
     event_pct = 0;
+    cause_per_mille = 0;
+    inputs_held = 1'b0;
+    cov_cause_set = 0;
+    cov_cause_cleared = 0;
+    cov_cause_kept = 0;
+    cov_cause_masked = 0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -580,17 +786,22 @@ module tb_link_regs;
 
     check_reset_values();
     check_unmapped();
+    check_retrain_causes();
     event_pct = 30;
+    cause_per_mille = 20;
     random_accesses(accesses / 4);
     clear_and_retrain();
     event_pct = 90;
+    cause_per_mille = 200;
     random_accesses(accesses / 4);
     preload_counters();
     random_accesses(accesses / 4);
     reset_in_access();
     event_pct = 50;
+    cause_per_mille = 5;
     preload_counters();
     clear_and_retrain();
+    check_retrain_causes();
     random_accesses(accesses / 4);
     reset_in_access();
     idle(4);
@@ -599,8 +810,11 @@ module tb_link_regs;
              seed, cov_clear, cov_retrain_clear, cov_back_to_back, cov_unmapped);
     $display("tb_link_regs: %0d high-word reads, %0d of another counter than the last low word",
              cov_high_reads, cov_capture_other);
+    $display("tb_link_regs: retrain causes set %0d, cleared %0d, kept against a clear %0d, masked %0d",
+             cov_cause_set, cov_cause_cleared, cov_cause_kept, cov_cause_masked);
     if (cov_clear == 0 || cov_retrain_clear == 0 || cov_back_to_back == 0 || cov_unmapped == 0 ||
-        cov_capture_other == 0 || cov_first_cycle_access < 2)
+        cov_capture_other == 0 || cov_first_cycle_access < 2 || cov_cause_set < 4 ||
+        cov_cause_cleared < 4 || cov_cause_kept < 4 || cov_cause_masked < 4)
       fail("a required case was never reached");
     if (errors > cycles_failed) cycles_failed = errors;
     if (checks == 0) cycles_failed = 1;

@@ -33,6 +33,8 @@ module tb_rx_order;
   localparam int BIT_DUP = 2;
   localparam int BIT_IGNORED = 3;
   localparam int BIT_PAST = 4;
+  localparam int BIT_PEER_RESTART = 5;
+  localparam int BIT_NO_INIT = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -61,13 +63,14 @@ module tb_rx_order;
   logic [SEQ_W-1:0] rxo_peer_req_seq;
   logic cfg_sel_en;
   logic [TIMER_W-1:0] cfg_req_timeout;
-  // The hold-off after reset is checked at the top level
-  wire [TIMER_W-1:0] cfg_init_holdoff = '0;
+  logic [TIMER_W-1:0] cfg_init_holdoff;
   logic rxo_ev_delivered;
   logic rxo_ev_bad;
   logic rxo_ev_dup;
   logic rxo_ev_ignored;
   logic rxo_ev_past;
+  logic rxo_ev_peer_restart;
+  logic rxo_ev_no_init;
 
   always #5 clk = ~clk;
 
@@ -112,7 +115,9 @@ module tb_rx_order;
       .rxo_ev_bad(rxo_ev_bad),
       .rxo_ev_dup(rxo_ev_dup),
       .rxo_ev_ignored(rxo_ev_ignored),
-      .rxo_ev_past(rxo_ev_past)
+      .rxo_ev_past(rxo_ev_past),
+      .rxo_ev_peer_restart(rxo_ev_peer_restart),
+      .rxo_ev_no_init(rxo_ev_no_init)
   );
 
   // Flits on the line, as the receive check unit sees them
@@ -188,6 +193,8 @@ module tb_rx_order;
   int m_count;
   bit m_init_seen;
   bit m_up;
+  int m_reset_end;
+  bit m_hold_over;
   bit m_busy;
   int m_row;
   int m_busy_abs;
@@ -195,7 +202,7 @@ module tb_rx_order;
   out_t exp_out[int];
   int decided_at[int];
   int decided_id[int];
-  bit [4:0] exp_ev[int];
+  bit [6:0] exp_ev[int];
   peer_t exp_peer[int];
   int exp_ack[int];
   req_t exp_req[int];
@@ -258,8 +265,22 @@ module tb_rx_order;
   int cov_full;
   int cov_ignored;
   int cov_wrap;
+  int cov_held;
+  int cov_peer_restart;
+  int cov_no_init;
+  int cov_init_up;
   bit checking;
   int seed;
+  int reset_end;
+
+  // Retrain events as the unit shows them, for the directed cases
+  int dut_peer_restarts = 0;
+  int dut_no_inits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rxo_ev_peer_restart === 1'b1) dut_peer_restarts++;
+    if (rst_n && rxo_ev_no_init === 1'b1) dut_no_inits++;
+  end
 
   function automatic int md(int value);
     md = ((value % N) + N) % N;
@@ -359,6 +380,8 @@ module tb_rx_order;
     m_count = 0;
     m_init_seen = 1'b0;
     m_up = 1'b0;
+    m_reset_end = -1;
+    m_hold_over = 1'b0;
     m_busy = 1'b0;
     m_row = 0;
     exp_out.delete();
@@ -415,7 +438,8 @@ module tb_rx_order;
     bit expire;
     bit ack_moved;
     bit running;
-    bit [4:0] ev;
+    bit holding;
+    bit [6:0] ev;
     int limit;
     out_t o;
     req_t r;
@@ -423,6 +447,14 @@ module tb_rx_order;
 
     c = cyc;
     w = window_now();
+
+    // Hold-off: a result in cycle c is of a flit whose last beat was at the
+    // port in c - 3, held off while that is within INIT_HOLDOFF cycles of
+    // the end of reset, cycle m_reset_end
+    if (m_reset_end < 0) m_reset_end = c;
+    holding = !m_hold_over && (c - 3 - m_reset_end < int'(cfg_init_holdoff));
+    if (!holding) m_hold_over = 1'b1;
+
     span = md(m_h - m_d);
     hole = first_hole(w);
     any_hole = hole >= 0;
@@ -439,7 +471,7 @@ module tb_rx_order;
     past_event = 1'b0;
     take_h = 1'b0;
     take_gbn = 1'b0;
-    ev = 5'd0;
+    ev = 7'd0;
 
     // Outputs of this cycle
     if (exp_out.exists(c)) begin
@@ -453,10 +485,11 @@ module tb_rx_order;
       check(rx_out_valid === 1'b0, "rx_out_valid without a delivery");
     end
     begin
-      bit [4:0] seen;
-      bit [4:0] want;
-      seen = {rxo_ev_past, rxo_ev_ignored, rxo_ev_dup, rxo_ev_bad, rxo_ev_delivered};
-      want = exp_ev.exists(c) ? exp_ev[c] : 5'd0;
+      bit [6:0] seen;
+      bit [6:0] want;
+      seen = {rxo_ev_no_init, rxo_ev_peer_restart, rxo_ev_past, rxo_ev_ignored, rxo_ev_dup,
+              rxo_ev_bad, rxo_ev_delivered};
+      want = exp_ev.exists(c) ? exp_ev[c] : 7'd0;
       check(seen === want, $sformatf("events %b, expected %b", seen, want));
       exp_ev.delete(c);
     end
@@ -510,6 +543,7 @@ module tb_rx_order;
     // Flit decision
     if (cur_res) begin
       f = flits[cur_res_id];
+      check(f.last_port == c - 3, "model: result out of step with the flit's last beat");
       if (!f.good) begin
         ev[BIT_BAD] = 1'b1;
         if (f.written) begin
@@ -520,13 +554,21 @@ module tb_rx_order;
       end else begin
         bit handle;
         handle = 1'b0;
-        if (!m_init_seen) begin
+        if (holding) begin
+          ev[BIT_IGNORED] = 1'b1;
+          cov_held++;
+        end else if (!m_init_seen) begin
           if (f.kind == TYPE_INIT) begin
             n_init_seen = 1'b1;
             if (f.init_bit) n_up = 1'b1;
           end else begin
             ev[BIT_IGNORED] = 1'b1;
             cov_ignored++;
+            // The peer sends these only after our INIT, so it was not reset
+            if (f.kind == TYPE_PAYLOAD || f.kind == TYPE_NOP) begin
+              ev[BIT_NO_INIT] = 1'b1;
+              cov_no_init++;
+            end
           end
         end else if (!m_up) begin
           if (f.kind == TYPE_INIT) begin
@@ -539,6 +581,13 @@ module tb_rx_order;
           if (f.kind == TYPE_INIT) begin
             ev[BIT_IGNORED] = 1'b1;
             cov_ignored++;
+            // The seen bit clears only at the peer's reset
+            if (!f.init_bit) begin
+              ev[BIT_PEER_RESTART] = 1'b1;
+              cov_peer_restart++;
+            end else begin
+              cov_init_up++;
+            end
           end else if (f.kind == TYPE_PAYLOAD || f.kind == TYPE_NOP) begin
             handle = 1'b1;
           end
@@ -601,7 +650,7 @@ module tb_rx_order;
       slot = m_d % RX;
       check(m_slot_abs[slot] == m_d_abs, "model: slot D holds another flit");
       exp_out[c+2] = '{sof: 1'b1, abs: m_d_abs, row: 0};
-      exp_ev[c+2] = 5'd1 << BIT_DELIVERED;
+      exp_ev[c+2] = 7'd1 << BIT_DELIVERED;
       if (decided_at.exists(m_d_abs)) begin
         if (decided_at[m_d_abs] == c - 1) begin
           int latency;
@@ -676,7 +725,7 @@ module tb_rx_order;
     for (int i = 0; i < RX; i++) n_req[i] = (expire ? 1'b0 : m_req[i]) | mark[i];
     if (n_d != m_d) n_req[m_d%RX] = 1'b0;
 
-    if (ev != 0) exp_ev[c+1] = (exp_ev.exists(c + 1) ? exp_ev[c+1] : 5'd0) | ev;
+    if (ev != 0) exp_ev[c+1] = (exp_ev.exists(c + 1) ? exp_ev[c+1] : 7'd0) | ev;
 
     // Ack and request shown two cycles on
     exp_ack[c+2] = ack_of(w);
@@ -785,7 +834,8 @@ module tb_rx_order;
         check(rx_out_valid === 1'b0 && rxo_link_up === 1'b0 && rxo_req_valid === 1'b0 &&
                   rxo_peer_ack_valid === 1'b0 && rxo_ev_delivered === 1'b0 &&
                   rxo_ev_bad === 1'b0 && rxo_ev_dup === 1'b0 && rxo_ev_ignored === 1'b0 &&
-                  rxo_ev_past === 1'b0,
+                  rxo_ev_past === 1'b0 && rxo_ev_peer_restart === 1'b0 &&
+                  rxo_ev_no_init === 1'b0,
               "outputs not low in reset");
       end
     end else begin
@@ -1041,7 +1091,20 @@ module tb_rx_order;
     flush_cut();
     wait_cycles(3);
     rst_n = 1'b1;
+    reset_end = cyc;
     line_cyc = cyc + 4;
+  endtask
+
+  // A flit whose last beat reaches the port in cycle last
+  task automatic send_ending_at(flit_t f, int last);
+    int first;
+    flush_cut();
+    if (line_cyc < cyc + 2) line_cyc = cyc + 2;
+    first = last - (FLIT_BEATS - 1);
+    check(first >= line_cyc, $sformatf("directed flit cannot end in cycle %0d", last));
+    if (first < line_cyc) return;
+    send(f, first - line_cyc, 0);
+    check(flits[flits.size()-1].last_port == last, "directed flit placed wrong");
   endtask
 
   task automatic start_link(bit with_bit);
@@ -1065,6 +1128,7 @@ module tb_rx_order;
     peer_timeout = 40 * FLIT_BEATS;
     cfg_sel_en_next = 1'b1;
     cfg_timeout_next = 30 * FLIT_BEATS;
+    cfg_init_holdoff = '0;
     peer_on = 1'b0;
   endtask
 
@@ -1073,6 +1137,8 @@ module tb_rx_order;
     int count_start;
     $display("tb_rx_order: case link start");
     defaults();
+    // The first three old flits end within the hold-off
+    cfg_init_holdoff = TIMER_W'(3 * FLIT_BEATS + 4);
     do_reset();
     // Old flits of the line ahead of the first INIT, good and bad
     for (int i = 0; i < 6; i++) begin
@@ -1093,11 +1159,97 @@ module tb_rx_order;
     check(cov_ignored >= count_start, "link start: no flit ignored");
     drain(4000);
     // The INIT with its bit set brings the link up by itself
+    cfg_init_holdoff = '0;
     do_reset();
     send_init(1'b1, 1'b1, 0);
     send_payload(0, 1'b1, 0);
     wait_line();
     check(m_up, "link start with INIT seen: not up");
+    drain(4000);
+  endtask
+
+  // Reset of one end alone as the unit sees it. Every kind of good flit ends
+  // one cycle inside the hold-off and then exactly at its end. After that,
+  // payload flits and NOPs before the first INIT, INITs before link up, and
+  // INITs with and without the seen bit after it.
+  task automatic case_one_end_reset();
+    int holdoff;
+    int restarts;
+    int no_inits;
+    int held;
+    flit_t f;
+    $display("tb_rx_order: case reset of one end alone");
+    holdoff = 3 * FLIT_BEATS + 5;
+    for (int kind = 0; kind <= TYPE_INIT; kind++) begin
+      for (int past = 0; past < 2; past++) begin
+        defaults();
+        cfg_init_holdoff = TIMER_W'(holdoff);
+        do_reset();
+        restarts = dut_peer_restarts;
+        no_inits = dut_no_inits;
+        held = cov_held;
+        f = make(kind, $urandom_range(N - 1), -1, 1'b1);
+        f.init_bit = $urandom_range(1);
+        send_ending_at(f, reset_end + holdoff - 1 + past);
+        wait_line();
+        check(m_reset_end == reset_end, "end of reset seen in another cycle by the model");
+        check(cov_held - held == 1 - past, $sformatf("hold-off: type %0d ending %0d cycles after reset",
+                                                     kind, holdoff - 1 + past));
+        check(dut_no_inits - no_inits ==
+                  ((past && (kind == TYPE_PAYLOAD || kind == TYPE_NOP)) ? 1 : 0),
+              $sformatf("NO_INIT events for type %0d ending %0d cycles after reset", kind,
+                        holdoff - 1 + past));
+        check(rxo_init_seen === (past && kind == TYPE_INIT), "INIT seen at the hold-off boundary");
+        check(dut_peer_restarts == restarts, "PEER_RESTART before link up");
+      end
+    end
+
+    // Old traffic within the hold-off, then the peer's traffic without an INIT
+    defaults();
+    holdoff = 4 * FLIT_BEATS + 4;
+    cfg_init_holdoff = TIMER_W'(holdoff);
+    do_reset();
+    restarts = dut_peer_restarts;
+    no_inits = dut_no_inits;
+    send(make(TYPE_PAYLOAD, 7, -1, 1'b1), 0, 0);
+    send(make(TYPE_NOP, 8, -1, 1'b1), 0, 0);
+    send_ending_at(make(TYPE_NOP, 8, -1, 1'b1), reset_end + holdoff + FLIT_BEATS);
+    wait_line();
+    check(dut_no_inits - no_inits == 1, "NO_INIT: NOP after the hold-off");
+    // A later write of the hold-off does not start it again
+    cfg_init_holdoff = '1;
+    send(make(TYPE_PAYLOAD, 8, -1, 1'b1), 0, 0);
+    send(make(TYPE_NOP, 9, -1, 1'b0), 0, 0);
+    f = make(0, 3, -1, 1'b1);
+    send(f, 0, 0);
+    wait_line();
+    check(dut_no_inits - no_inits == 2, "NO_INIT: payload flit after the hold-off");
+
+    // INITs without the seen bit before link up change nothing
+    send_init(1'b0, 1'b1, 0);
+    send_init(1'b0, 1'b1, 0);
+    send(f, 0, 0);
+    send_nop(0, 1'b1, 0);
+    wait_line();
+    check(m_up && rxo_link_up === 1'b1, "one end reset: link not up after INIT and NOP");
+    check(dut_no_inits - no_inits == 2, "NO_INIT after the first INIT");
+    check(dut_peer_restarts == restarts, "PEER_RESTART before link up");
+
+    // After link up
+    send_payload(0, 1'b1, 0);
+    send_init(1'b1, 1'b1, 0);
+    wait_line();
+    check(dut_peer_restarts == restarts, "PEER_RESTART on an INIT with its seen bit set");
+    send_init(1'b0, 1'b0, 0);
+    send_payload(1, 1'b1, 0);
+    wait_line();
+    check(dut_peer_restarts == restarts, "PEER_RESTART on a bad INIT");
+    send_init(1'b0, 1'b1, 0);
+    send_payload(2, 1'b1, 0);
+    send_init(1'b0, 1'b1, 0);
+    wait_line();
+    check(dut_peer_restarts - restarts == 2, "PEER_RESTART on INITs without the seen bit");
+    check(dut_no_inits - no_inits == 2, "NO_INIT after link up");
     drain(4000);
   endtask
 
@@ -1289,6 +1441,7 @@ module tb_rx_order;
     rst_n = 1'b1;
 
     case_link_start();
+    case_one_end_reset();
     case_second_copy(1'b0, 0);
     case_second_copy(1'b1, 0);
     case_second_copy(1'b1, 1);
@@ -1309,9 +1462,12 @@ module tb_rx_order;
              cov_ignored, cov_bad_written, cov_expiry, cov_wrap);
     $display("tb_rx_order: requests taken sel %0d (H %0d) gbn %0d", cov_sel_taken, cov_h_req,
              cov_gbn_taken);
+    $display("tb_rx_order: held off %0d, peer restart %0d, no INIT %0d, INIT seen after up %0d",
+             cov_held, cov_peer_restart, cov_no_init, cov_init_up);
     check(cov_gate_claimed > 0 && cov_gate_outside > 0 && cov_ahead > 0 && cov_dup > 0 &&
               cov_bad_written > 0 && cov_expiry > 0 && cov_h_req > 0 && cov_gbn_taken > 0 &&
-              cov_full > 0 && cov_wrap > 0,
+              cov_full > 0 && cov_wrap > 0 && cov_held > 0 && cov_peer_restart > 0 &&
+              cov_no_init > 0 && cov_init_up > 0,
           "a case of the window was never reached");
     if (errors > 0) $error("tb_rx_order: %0d checks failed", errors);
     $display("tb_rx_order: %0d passed, %0d failed", checks - errors, errors);
