@@ -1,4 +1,4 @@
-// Receive check testbench: line traffic from flits made by gen_vectors.py,
+// Receive check testbench: line traffic from the CRC vector generator's flits,
 // with a cycle model of gate requests, row writes, results and stray events
 module tb_link_rx_check;
 
@@ -68,8 +68,8 @@ module tb_link_rx_check;
 
   // Flits from the generator
   int flit_count;
-  logic [LINE_W-1:0] flit_beat[];
-  bit flit_crc_ok[];
+  logic [LINE_W-1:0] flit_beat[$];
+  bit flit_crc_ok[$];
   int next_flit = 0;
 
   // Expected outputs by cycle
@@ -303,24 +303,40 @@ module tb_link_rx_check;
     #1;
   endtask
 
+  // The line records of this build's size; the other records are skipped
   task automatic load_vectors(input string path);
     int fd;
+    string kind;
+    string rest;
+    bit ours;
+    int line_w;
+    int flit_beats;
+    int crc_w;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    if ($fscanf(fd, "%d", flit_count) != 1 || flit_count < 1) $fatal(1, "bad vector file");
-    flit_beat   = new[flit_count * FLIT_BEATS];
-    flit_crc_ok = new[flit_count];
-    for (int f = 0; f < flit_count; f++) begin
-      int ok;
-      if ($fscanf(fd, "%d", ok) != 1) $fatal(1, "short vector file at flit %0d", f);
-      flit_crc_ok[f] = ok != 0;
-      for (int b = 0; b < FLIT_BEATS; b++) begin
-        logic [LINE_W-1:0] beat;
-        if ($fscanf(fd, "%h", beat) != 1) $fatal(1, "short flit %0d", f);
-        flit_beat[f*FLIT_BEATS+b] = beat;
+    ours = 1'b0;
+    forever begin
+      if ($fscanf(fd, "%s", kind) != 1) $fatal(1, "vector file ends without an end record");
+      if (kind == "end") break;
+      if (kind == "size") begin
+        if ($fscanf(fd, "%d %d %d", line_w, flit_beats, crc_w) != 3) $fatal(1, "short size record");
+        ours = line_w == LINE_W && flit_beats == FLIT_BEATS && crc_w == CRC_W;
+      end else if (ours && kind == "line") begin
+        int ok;
+        if ($fscanf(fd, "%d", ok) != 1) $fatal(1, "short line record %0d", flit_crc_ok.size());
+        flit_crc_ok.push_back(ok != 0);
+        for (int b = 0; b < FLIT_BEATS; b++) begin
+          logic [LINE_W-1:0] beat;
+          if ($fscanf(fd, "%h", beat) != 1) $fatal(1, "short line record %0d", flit_crc_ok.size());
+          flit_beat.push_back(beat);
+        end
+      end else begin
+        void'($fgets(rest, fd));
       end
     end
     $fclose(fd);
+    flit_count = flit_crc_ok.size();
+    if (flit_count < 1) $fatal(1, "no line records for this size in %s", path);
   endtask
 
   initial begin

@@ -862,11 +862,16 @@ module tb_link_tx_sched;
     wait_cycles(cycles);
   endtask
 
+  // The flit records of this size against the reference CRC
   task automatic check_vectors();
     string path;
-    string name;
+    string kind;
+    string rest;
     int fd;
-    int bits;
+    int line_w;
+    int flit_beats;
+    int crc_w;
+    bit ours = 1'b0;
     int lines = 0;
     logic [FLIT_W-1:0] message;
     logic [63:0] value;
@@ -879,14 +884,17 @@ module tb_link_tx_sched;
       check(1'b0, $sformatf("cannot open %s", path));
       return;
     end
-    while ($fscanf(
-        fd, "%s %d %h %h\n", name, bits, message, value
-    ) == 4) begin
-      if (name == SIZE_NAME) begin
-        check(bits == MESSAGE_W, "vector message size");
-        check(crc_ref(message, bits) == value[CRC_W-1:0], $sformatf(
-              "reference CRC %h, crc package %h", crc_ref(message, bits), value[CRC_W-1:0]));
+    while ($fscanf(fd, "%s", kind) == 1 && kind != "end") begin
+      if (kind == "size") begin
+        void'($fscanf(fd, "%d %d %d", line_w, flit_beats, crc_w));
+        ours = line_w == LINE_W && flit_beats == FLIT_BEATS && crc_w == CRC_W;
+      end else if (ours && kind == "flit") begin
+        check($fscanf(fd, "%h %h", message, value) == 2, "short flit record");
+        check(crc_ref(message, MESSAGE_W) == value[CRC_W-1:0], $sformatf(
+              "reference CRC %h, crc package %h", crc_ref(message, MESSAGE_W), value[CRC_W-1:0]));
         lines++;
+      end else begin
+        void'($fgets(rest, fd));
       end
     end
     $fclose(fd);
