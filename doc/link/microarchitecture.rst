@@ -106,7 +106,8 @@ rxc_res         RES_W       good, written, and the decoded header fields
 
 Registers to units: ``cfg_sel_en``, ``cfg_replay_timeout``,
 ``cfg_replay_limit``, ``cfg_req_timeout`` and the pulse ``reg_retrain_clear``
-(a write of one to STATUS.RETRAIN). Units to registers: ``sch_retrain``,
+(a write of one to STATUS.RETRAIN), and ``reg_retrain_req``, which drives
+``retrain_req``. Units to registers: ``sch_retrain``,
 ``rxo_link_up`` and one event pulse per counter on the ``link_events`` bus,
 at most one event per counter and cycle, each within 4 cycles of the event's
 port cycle.
@@ -338,7 +339,12 @@ beat.
 
 After reset a counter holds every flit off until its last beat is
 ``INIT_HOLDOFF`` cycles past the end of reset. It then stops for good, so a
-later write of the register cannot start it again.
+later write of the register cannot start it again. The same decision cycle
+flags the two signs of a reset of one end alone, a good INIT without
+``init_seen`` while up and a good payload flit or NOP past the hold-off
+before the first INIT. Each is registered with the other counter events and
+sets its sticky bit in the register unit one cycle later, five cycles after
+the flit's last beat.
 
 Delivery starts in cycle x when valid[D] is set and the previous flit's rows
 have all been read. It clears valid[D] and moves D at the end of x, and reads
@@ -388,13 +394,17 @@ Registers
 The register unit follows the codec's APB timing. Read data, the error and
 the counter capture are registered in the first access cycle and writes apply
 in the second. Event pulses and CLEAR pass through one register in front of
-the fourteen 48-bit counters, so every adder starts at a flop. An event
+the sixteen 48-bit counters, so every adder starts at a flop. An event
 therefore shows in reads two cycles after its pulse, and a pulse in the same
 cycle as a registered CLEAR is dropped. This leaves the units up to five
-cycles from the port cycle under the 8-cycle rule. The counter select is
-padded to sixteen entries so that every address reads a defined value.
+cycles from the port cycle under the 8-cycle rule. The sixteen counters fill
+the 4-bit counter select exactly.
 ``reg_retrain_clear`` is registered and pulses in the cycle after the STATUS
-write applies. The sticky bit itself stays in the scheduler.
+write applies, because the replay-limit bit stays in the scheduler. The two
+causes of a reset of one end alone, PEER_RESTART and NO_INIT, are sticky bits
+of the register unit, set by their event pulses from the order unit (which
+win over a clearing write in the same cycle). ``retrain_req`` is the OR of
+the three bits, so it rises in the cycle after the event pulse.
 
 Storage
 -------
