@@ -53,8 +53,13 @@ package acf_link_model_pkg;
   localparam int STRAY_BEATS = 11;
   localparam int RX_IGNORED = 12;
   localparam int RX_DISCARDS = 13;
-  localparam int NUM_COUNTERS = 14;
+  localparam int PEER_RESTARTS = 14;
+  localparam int NO_INIT = 15;
+  localparam int NUM_COUNTERS = 16;
   localparam int COUNT_DELAY = 8;
+
+  // Cycles from a flit's last beat to its status bit and retrain_req
+  localparam int CAUSE_DELAY = 6;
 
   localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
       "TX_PAYLOAD",
@@ -70,7 +75,9 @@ package acf_link_model_pkg;
       "ACK_ERRS",
       "STRAY_BEATS",
       "RX_IGNORED",
-      "RX_DISCARDS"
+      "RX_DISCARDS",
+      "PEER_RESTARTS",
+      "NO_INIT"
   };
 
   localparam int MAX_ERROR_PRINTS = 40;
@@ -321,6 +328,58 @@ package acf_link_model_pkg;
   endclass
 
   //--------------------------------------------------------------------
+  // Sticky status bit, write one to clear, kept as the port cycles of the
+  // flits that set it. A flit that arrives near a clear write may or may
+  // not survive it.
+  //--------------------------------------------------------------------
+  class acf_link_sticky;
+    longint events[$];
+    longint clear_first;
+    longint clear_last;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      events.delete();
+      clear_first = -1000;
+      clear_last  = -1000;
+    endfunction
+
+    function void set(longint cycle);
+      events.push_back(cycle);
+      while (events.size() > 2 && events[1] < cycle - 64) void'(events.pop_front());
+    endfunction
+
+    // Write of one with its first and second access cycles
+    function void clear(longint first, longint last);
+      clear_first = first;
+      clear_last  = last;
+      while (events.size() > 0 && events[0] <= first - CAUSE_DELAY - 1) void'(events.pop_front());
+    endfunction
+
+    // Set for sure once `lag` cycles have passed since a flit after the clear
+    function bit sure(longint cycle, int lag);
+      foreach (events[i]) if (events[i] > clear_last && events[i] <= cycle - lag) return 1;
+      return 0;
+    endfunction
+
+    function bit maybe(longint cycle);
+      foreach (events[i]) if (events[i] <= cycle) return 1;
+      return 0;
+    endfunction
+
+    // Value of a read whose first access cycle is given: 0, 1, or -1 for
+    // either
+    function int state(longint first);
+      if (sure(first, CAUSE_DELAY + 1)) return 1;
+      if (maybe(first)) return -1;
+      return 0;
+    endfunction
+  endclass
+
+  //--------------------------------------------------------------------
   // Receive half: framing, check, link start, window, requests, ack.
   // With own_delivery clear, D follows the deliveries seen on the port
   // and the write gate is checked against every D the block can have had.
@@ -382,6 +441,10 @@ package acf_link_model_pkg;
     bit decided_in_order;
     int occupancy_peak;
 
+    // Retrain causes of a one-end reset
+    acf_link_sticky peer_restart;
+    acf_link_sticky no_init;
+
     function new(string name, acf_link_counters counters, bit own_delivery);
       this.name = name;
       this.counters = counters;
@@ -391,6 +454,8 @@ package acf_link_model_pkg;
       init_holdoff = 1024;
       reset_end = 0;
       gate_lag = 10;
+      peer_restart = new();
+      no_init = new();
       reset();
     endfunction
 
@@ -429,6 +494,8 @@ package acf_link_model_pkg;
       decided = 0;
       peer_valid = 0;
       occupancy_peak = 0;
+      peer_restart.reset();
+      no_init.reset();
     endfunction
 
     function bit is_hole(int s);
@@ -566,8 +633,15 @@ package acf_link_model_pkg;
           init_cycle = cycle;
           if (hdr.init_seen) go_up(cycle);
           if (age < init_holdoff + HOLDOFF_SLACK) counters.add(RX_IGNORED, cycle, 0);
-        end else if (good) counters.add(RX_IGNORED, cycle);
-        else counters.add(RX_BAD, cycle);
+        end else if (good) begin
+          counters.add(RX_IGNORED, cycle);
+          // A payload flit or NOP after the hold-off means the peer did not
+          // restart with this end
+          if ((hdr.kind == TYPE_PAYLOAD || hdr.kind == TYPE_NOP) && age >= init_holdoff) begin
+            counters.add(NO_INIT, cycle);
+            no_init.set(cycle);
+          end
+        end else counters.add(RX_BAD, cycle);
         return;
       end
 
@@ -581,9 +655,16 @@ package acf_link_model_pkg;
         return;
       end
 
+      // The peer's init_seen never falls without a reset, so one that is
+      // clear after link up means the peer restarted alone
       if (hdr.kind == TYPE_INIT) begin
-        if (up) counters.add(RX_IGNORED, cycle);
-        else if (hdr.init_seen) go_up(cycle);
+        if (up) begin
+          counters.add(RX_IGNORED, cycle);
+          if (!hdr.init_seen) begin
+            counters.add(PEER_RESTARTS, cycle);
+            peer_restart.set(cycle);
+          end
+        end else if (hdr.init_seen) go_up(cycle);
         return;
       end
       if (hdr.kind != TYPE_PAYLOAD && hdr.kind != TYPE_NOP) return;

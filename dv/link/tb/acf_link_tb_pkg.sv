@@ -20,6 +20,12 @@ package acf_link_tb_pkg;
   localparam bit [11:0] REG_COUNTERS = 12'h040;
   localparam bit [31:0] ID_VALUE = 32'hACF1_0001;
 
+  // STATUS bits
+  localparam bit [31:0] STATUS_RETRAIN = 32'h1;
+  localparam bit [31:0] STATUS_LINK_UP = 32'h2;
+  localparam bit [31:0] STATUS_PEER_RESTART = 32'h4;
+  localparam bit [31:0] STATUS_NO_INIT = 32'h8;
+
   // Checker timing. Records are checked PROCESS_LAG cycles late, so that
   // deliveries and first sends a few cycles ahead are already known.
   localparam int PROCESS_LAG = 64;
@@ -850,6 +856,8 @@ package acf_link_tb_pkg;
     int gbn_from;
     longint gbn_cycle;
     longint retrain_rise;
+    longint retrain_rose_at;
+    bit cause_missed;
     longint cycle_now;
     int row_peak;
     int timer;
@@ -877,7 +885,8 @@ package acf_link_tb_pkg;
     acf_link_histogram tx_latency;
     acf_link_histogram rx_latency;
     acf_link_histogram round_trip;
-    int tx_late;
+    int phase_worst[FLIT_BEATS];
+    int phase_samples[FLIT_BEATS];
     longint prev_beat0;
     longint prev_end;
     bit prev_payload;
@@ -940,6 +949,8 @@ package acf_link_tb_pkg;
       gbn_from = 0;
       gbn_cycle = -1000;
       retrain_rise = -1;
+      retrain_rose_at = -1;
+      cause_missed = 0;
       row_peak = 0;
       timer = 0;
       row = 0;
@@ -963,10 +974,13 @@ package acf_link_tb_pkg;
         in_order_last[i] = -1;
         last_in_cycle[i] = -1;
       end
-      tx_late = 0;
-      tx_present_cycle = -1000;
+      foreach (phase_worst[i]) begin
+        phase_worst[i]   = 0;
+        phase_samples[i] = 0;
+      end
+      tx_present_cycle   = -1000;
       prev_present_cycle = -1000;
-      prev_prev_present = -1000;
+      prev_prev_present  = -1000;
       foreach (d_history[i]) d_history[i] = 0;
       prev_beat0 = -1000;
       prev_end = -1000;
@@ -1053,11 +1067,23 @@ package acf_link_tb_pkg;
       link_up_seen[0] = r.link_up;
       retrain_seen[0] = r.retrain;
       if (r.apb_done) apb(r, future);
-      // The block may expire a few cycles before the model, so the rise
-      // is judged TIMER_SLACK cycles later
-      if (r.retrain && !retrain_seen_before) begin
+      // The block may expire a few cycles before the model, so a rise
+      // from the replay limit is judged TIMER_SLACK cycles later. A rise
+      // after a flit that sets a cause bit needs no expiries.
+      if (r.retrain && !retrain_seen_before) retrain_rose_at = r.cycle;
+      if (r.retrain && !retrain_seen_before && !cause_maybe(r.cycle)) begin
         retrain_rise = r.cycle;
         row_peak = row_max;
+      end
+      if (!r.retrain && !cause_missed && cause_sure(r.cycle)) begin
+        error($sformatf(
+              "retrain_req low more than %0d cycles after a flit that set %s",
+              CAUSE_DELAY,
+              rx.peer_restart.sure(
+                  r.cycle, CAUSE_DELAY
+              ) ? "PEER_RESTART" : "NO_INIT"
+              ));
+        cause_missed = 1;
       end
       if (row_max > row_peak) row_peak = row_max;
       if (retrain_rise >= 0 && r.cycle >= retrain_rise + TIMER_SLACK) begin
@@ -1076,6 +1102,14 @@ package acf_link_tb_pkg;
       if (r.link_up && !rx.up) error("link_up high before a good INIT handshake");
       if (rx.up && !r.link_up && r.cycle - rx.up_cycle > HEADER_AGE)
         error("link_up still low after the end came up");
+    endfunction
+
+    function bit cause_maybe(longint cycle);
+      return rx.peer_restart.maybe(cycle) || rx.no_init.maybe(cycle);
+    endfunction
+
+    function bit cause_sure(longint cycle);
+      return rx.peer_restart.sure(cycle, CAUSE_DELAY) || rx.no_init.sure(cycle, CAUSE_DELAY);
     endfunction
 
     function void protocol_in(port_record_t r);
@@ -1369,26 +1403,20 @@ package acf_link_tb_pkg;
       end
     endfunction
 
-    // A new flit goes out within 4 cycles of its last protocol beat, or
-    // right after the slot that was in progress then. A NOP that starts
-    // 4 or more cycles after it while the flit waits makes it late.
+    // Cycles from the last protocol beat of a new flit to its first line
+    // beat, kept by the phase of that last beat within a slot. Only a flit
+    // that starts one slot after a NOP counts, because only then was the
+    // line idle and ready throughout.
     function void latency_out(longint cycle, int seq);
-      longint ready, bound;
-      ready = last_in_cycle[seq] + 4;
-      bound = (prev_end + 1 > ready) ? prev_end + 1 : ready;
-      tx_latency.add(int'(cycle - last_in_cycle[seq]));
-      if (cycle > bound || (!prev_payload && prev_beat0 >= ready)) begin
-        tx_late++;
-        if (tx_late <= 5)
-          error($sformatf(
-                "flit %0d out at %0d, last protocol beat %0d, slot before %0d to %0d",
-                seq,
-                cycle,
-                last_in_cycle[seq],
-                prev_beat0,
-                prev_end
-                ));
-      end
+      longint last;
+      int phase, latency;
+      last = last_in_cycle[seq];
+      latency = int'(cycle - last);
+      tx_latency.add(latency);
+      if (prev_payload || cycle - prev_beat0 != FLIT_BEATS) return;
+      phase = int'(((last - prev_beat0) % FLIT_BEATS + FLIT_BEATS) % FLIT_BEATS);
+      if (phase_samples[phase] == 0 || latency > phase_worst[phase]) phase_worst[phase] = latency;
+      phase_samples[phase]++;
     endfunction
 
     function void flit_check(port_record_t r);
@@ -1541,23 +1569,35 @@ package acf_link_tb_pkg;
         expect_value = {8'($clog2(RX_FLITS)), 8'($clog2(TX_FLITS)), 8'(SEQ_W), 8'(FLIT_BEATS)};
         REG_CTRL: expect_value = {31'b0, sel_en};
         REG_STATUS: begin
-          // The ports may follow the register a cycle apart
-          bit up_ok, retrain_ok;
+          // The ports may follow the register a cycle apart. retrain_req
+          // is the OR of the three sticky bits.
+          bit up_ok, retrain_ok, any;
+          int peer_restart, no_init;
+          any = r.apb_rdata[0] | r.apb_rdata[2] | r.apb_rdata[3];
           up_ok = 0;
           retrain_ok = 0;
           for (int i = 0; i < 4; i++) begin
             if (r.apb_rdata[1] == link_up_seen[i]) up_ok = 1;
-            if (r.apb_rdata[0] == retrain_seen[i]) retrain_ok = 1;
+            if (any == retrain_seen[i]) retrain_ok = 1;
           end
           if (future.size() > 0 && r.apb_rdata[1] == future[0].link_up) up_ok = 1;
-          if (future.size() > 0 && r.apb_rdata[0] == future[0].retrain) retrain_ok = 1;
-          if (!up_ok || !retrain_ok || r.apb_rdata[31:2] != 0)
+          if (future.size() > 0 && any == future[0].retrain) retrain_ok = 1;
+          peer_restart = rx.peer_restart.state(first);
+          no_init = rx.no_init.state(first);
+          if (!up_ok || !retrain_ok || r.apb_rdata[31:4] != 0)
             error($sformatf(
                   "STATUS read 0x%08h, link_up and retrain_req were %b %b",
                   r.apb_rdata,
                   link_up_seen[1],
                   retrain_seen[1]
                   ));
+          if (peer_restart >= 0 && r.apb_rdata[2] != peer_restart[0])
+            error($sformatf("STATUS read 0x%08h, model PEER_RESTART %0d", r.apb_rdata, peer_restart
+                  ));
+          if (no_init >= 0 && r.apb_rdata[3] != no_init[0])
+            error($sformatf("STATUS read 0x%08h, model NO_INIT %0d", r.apb_rdata, no_init));
+          if (!r.apb_rdata[0] && retrain_expected && first > retrain_due)
+            error($sformatf("STATUS read 0x%08h after REPLAY_LIMIT expiries", r.apb_rdata));
           return;
         end
         REG_REPLAY_TIMEOUT: expect_value = 32'(replay_timeout);
@@ -1583,9 +1623,9 @@ package acf_link_tb_pkg;
           end
         end
         REG_STATUS: begin
-          if (strb[0] && wdata[0]) begin
-            retrain_expected = 0;
-          end
+          if (strb[0] && wdata[0]) retrain_expected = 0;
+          if (strb[0] && wdata[2]) rx.peer_restart.clear(first, last);
+          if (strb[0] && wdata[3]) rx.no_init.clear(first, last);
         end
         REG_REPLAY_TIMEOUT:
         replay_timeout = int'(merge(32'(replay_timeout), wdata, strb) & 16'hFFFF);

@@ -7,4 +7,5 @@ acf_link_tb_pkg.sv
 ../tests/acf_link_tests_review_pkg.sv
 ../tests/acf_link_tests_house_pkg.sv
 ../tests/acf_link_tests_murphi_pkg.sv
+../tests/acf_link_tests_restart_pkg.sv
 tb_link.sv

@@ -15,8 +15,6 @@ package acf_link_tests_house_pkg;
   localparam bit [31:0] REPLAY_LIMIT_RESET = 32'd8;
   localparam bit [31:0] REQ_TIMEOUT_RESET = 32'd512;
   localparam bit [31:0] INIT_HOLDOFF_RESET = 32'd1024;
-  localparam bit [31:0] STATUS_RETRAIN = 32'h1;
-  localparam bit [31:0] STATUS_LINK_UP = 32'h2;
   localparam bit [31:0] CTRL_SEL_EN = 32'h1;
   localparam bit [31:0] CTRL_CLEAR = 32'h2;
 
@@ -177,6 +175,83 @@ package acf_link_tests_house_pkg;
       expect_true(value == 0, $sformatf(
                   "%s: %s reads %0d %s", end_name(e), COUNTER_NAMES[id], value, when));
     endtask
+
+    task read_nonzero(int e, int id, string when);
+      longint value;
+      env.read_counter(e, id, value);
+      expect_true(value > 0, $sformatf("%s: %s reads 0 %s", end_name(e), COUNTER_NAMES[id], when));
+    endtask
+
+    // STATUS, and retrain_req as the OR of its three causes
+    task read_status_port(int e, bit [31:0] value, string what);
+      read_expect(e, REG_STATUS, value, what);
+      env.wait_cycles(2);
+      expect_true(env.vif[e].retrain_req === |(value & ~STATUS_LINK_UP), $sformatf(
+                  "%s: retrain_req %b with STATUS 0x%08h (%s)",
+                  end_name(
+                      e
+                  ),
+                  env.vif[e].retrain_req,
+                  value,
+                  what
+                  ));
+    endtask
+
+    task wait_retrain(int e, int budget);
+      int waited;
+      waited = 0;
+      while (env.vif[e].retrain_req !== 1'b1 && waited < budget) begin
+        @(negedge env.vif[END_A].clk);
+        waited++;
+      end
+      expect_true(env.vif[e].retrain_req === 1'b1, $sformatf(
+                  "%s: retrain_req not raised within %0d cycles", end_name(e), budget));
+    endtask
+
+    // After a reset of end x alone, with clean lines that are always ready,
+    // retrain_req must rise at the peer on x's first INIT and at x on the
+    // first flit after its hold-off. Both are counted from the first cycle
+    // with x's rst_n high, in the checker's cycles, and d is the line delay
+    // from x's line_tx to the peer's line_rx in the same cycles.
+    task check_detection(int x, string what);
+      int y, d, holdoff;
+      longint ends, rise_peer, rise_own, bound_peer, bound_own;
+      y = 1 - x;
+      env.wait_cycles(PROCESS_LAG + 8);
+      ends = env.check[x].rx.reset_end;
+      d = env.channel[x].delay + 1;
+      holdoff = env.check[x].init_holdoff;
+      rise_peer = env.check[y].retrain_rose_at - ends;
+      rise_own = env.check[x].retrain_rose_at - ends;
+      bound_peer = d + FLIT_BEATS + 14;
+      bound_own = holdoff + FLIT_BEATS + 7;
+      $display("%s: %s reset alone, %s raised retrain_req after %0d cycles (bound %0d)", name,
+               end_name(x), end_name(y), rise_peer, bound_peer);
+      $display("%s: %s raised retrain_req after %0d cycles (hold-off %0d, bound %0d)", name,
+               end_name(x), rise_own, holdoff, bound_own);
+      expect_true(env.check[y].retrain_rose_at >= ends && rise_peer <= bound_peer, $sformatf(
+                  "%s: %s retrain_req %0d cycles after %s's reset, bound %0d",
+                  what,
+                  end_name(
+                      y
+                  ),
+                  rise_peer,
+                  end_name(
+                      x
+                  ),
+                  bound_peer
+                  ));
+      expect_true(rise_own >= holdoff && rise_own <= bound_own, $sformatf(
+                  "%s: %s retrain_req %0d cycles after its reset, expected %0d to %0d",
+                  what,
+                  end_name(
+                      x
+                  ),
+                  rise_own,
+                  holdoff,
+                  bound_own
+                  ));
+    endtask
   endclass
 
   //--------------------------------------------------------------------
@@ -236,16 +311,16 @@ package acf_link_tests_house_pkg;
           12'h020,
           12'h024,
           12'h03C,
-          12'h0B0,
-          12'h0B4,
-          12'h0B8,
+          12'h0C0,
+          12'h0C4,
+          12'h0C8,
           12'h0FC,
           12'h100,
           12'h400,
           12'h7FC,
           12'h800,
           12'hFFC,
-          12'h0B3
+          12'h0C3
       };
       // The base test may have written a hold-off after the first reset
       int unsigned holdoff;
@@ -269,9 +344,11 @@ package acf_link_tests_house_pkg;
         read_expect(e, REG_PARAMS, PARAMS_VALUE, "PARAMS after write");
         read_expect(e, REG_STATUS, STATUS_LINK_UP, "STATUS after LINK_UP write");
 
-        // RETRAIN is write-one-to-clear and clear already
+        // The three retrain causes are write-one-to-clear and clear already
         write_plain(e, REG_STATUS, STATUS_RETRAIN);
         read_expect(e, REG_STATUS, STATUS_LINK_UP, "STATUS after RETRAIN clear");
+        write_plain(e, REG_STATUS, STATUS_PEER_RESTART | STATUS_NO_INIT);
+        read_expect(e, REG_STATUS, STATUS_LINK_UP, "STATUS after cause clear");
 
         // CTRL: SEL_EN, and CLEAR reading zero
         read_expect(e, REG_CTRL, CTRL_RESET, "CTRL reset value");
@@ -558,30 +635,43 @@ package acf_link_tests_house_pkg;
         EXPIRIES,
         ACK_ERRS,
         STRAY_BEATS,
-        RX_DISCARDS
+        RX_DISCARDS,
+        PEER_RESTARTS,
+        NO_INIT
     };
   endclass
 
   //--------------------------------------------------------------------
-  // One end reset alone: the peer ignores and counts the INITs, replays,
-  // raises retrain after REPLAY_LIMIT expiries, and RETRAIN clears by
-  // writing one
+  // One end reset alone, with an access in its first cycle after reset:
+  // both ends raise retrain at once with their own cause, the cause bits
+  // clear by writing one once the line is quiet, and the replay limit
+  // still raises RETRAIN at the end that holds flits
   //--------------------------------------------------------------------
   class test_house_reset_one extends acf_link_house_test;
     function new(acf_link_env env);
       super.new(env, "house_reset_one");
     endfunction
 
+    virtual function longint cycle_budget();
+      return 600_000;
+    endfunction
+
+    // Faults on a line apply to flits sent from now on, so the ones already
+    // on it have to arrive first
+    task silence(int e);
+      env.channel[e].all_bad = 1;
+      env.wait_cycles(env.channel[e].delay + 4 * FLIT_BEATS);
+    endtask
+
     virtual task run();
-      localparam int TIMEOUT = 400;
+      localparam int TIMEOUT = 1000;
       localparam int LIMIT = 3;
       bit [31:0] data;
       bit slverr;
-      longint risen, last_move_early, last_move_late, value;
-      int waited, delay, b_down, a_up;
+      longint value, later;
+      int b_down, a_up;
 
       env.set_round_trip(200);
-      delay = env.channel[END_A].delay;
       bring_up();
       env.set_both(REG_REPLAY_TIMEOUT, TIMEOUT);
       env.set_both(REG_REPLAY_LIMIT, LIMIT);
@@ -592,74 +682,76 @@ package acf_link_tests_house_pkg;
       reset_with_access(1, 0, 5, END_A, 0, 0, REG_STATUS, '0, data, slverr);
       expect_true(data == 0, $sformatf("A STATUS read at reset end gave 0x%08h", data));
 
-      // B's ack last moves on A's flits sent before the reset, which
-      // arrive one line delay later
-      last_move_early = released - 5 - 4 * FLIT_BEATS + delay;
-      last_move_late = released + delay + 2 * FLIT_BEATS + 16;
+      // B on A's first INIT
+      wait_retrain(END_B, 400);
+      read_status_port(END_B, STATUS_LINK_UP | STATUS_PEER_RESTART, "B after A's INIT");
+      read_nonzero(END_B, PEER_RESTARTS, "after A's INIT");
+      read_zero(END_B, NO_INIT, "at the end that stayed up");
+
+      // PEER_RESTART clears only with its own bit and byte strobe, and A's
+      // next INIT sets it again
+      write_plain(END_B, REG_STATUS, 32'h0);
+      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_PEER_RESTART, "B after writing 0");
+      write_plain(END_B, REG_STATUS, STATUS_PEER_RESTART, 4'h0);
+      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_PEER_RESTART, "B after no strobe");
+      write_plain(END_B, REG_STATUS, STATUS_RETRAIN | STATUS_NO_INIT);
+      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_PEER_RESTART,
+                  "B after clearing the other causes");
+      write_plain(END_B, REG_STATUS, STATUS_PEER_RESTART);
+      env.wait_cycles(3 * FLIT_BEATS);
+      read_status_port(END_B, STATUS_LINK_UP | STATUS_PEER_RESTART, "B after a clear under INITs");
+      silence(END_A);
+      write_plain(END_B, REG_STATUS, STATUS_PEER_RESTART);
+      read_status_port(END_B, STATUS_LINK_UP, "B after a clear with A's line silent");
+      expect_true(env.vif[END_B].link_up === 1'b1, "B dropped link_up after A alone was reset");
+
+      // A on the first flit from B after its hold-off
       b_down = 0;
-      a_up = 0;
-      waited = 0;
-      while (env.vif[END_B].retrain_req !== 1'b1 &&
-             waited < (LIMIT + 2) * TIMEOUT + delay + 1000) begin
+      a_up   = 0;
+      for (int waited = 0; waited < INIT_HOLDOFF_RESET + 200; waited++) begin
+        if (env.vif[END_A].retrain_req === 1'b1) break;
         @(negedge env.vif[END_A].clk);
-        waited++;
         if (env.vif[END_B].link_up !== 1'b1) b_down++;
         if (env.vif[END_A].link_up === 1'b1) a_up++;
       end
-      risen = env.cycle;
-      $display(
-          "reset_one: A released at cycle %0d, B retrain at %0d, %0d to %0d after B's last ack move",
-          released, risen, risen - last_move_late, risen - last_move_early);
-      expect_true(env.vif[END_B].retrain_req === 1'b1, "B raised no retrain request");
-      expect_true(risen >= last_move_early + LIMIT * TIMEOUT, $sformatf(
-                  "B retrain at cycle %0d, before %0d expiries from its last ack move (>= %0d)",
-                  risen,
-                  LIMIT,
-                  last_move_early
-                  ));
-      expect_true(
-          risen <= last_move_late + LIMIT * (TIMEOUT + 2) + 64, $sformatf(
-          "B retrain at cycle %0d, late after its last ack move (<= %0d)", risen, last_move_late));
+      expect_true(env.vif[END_A].retrain_req === 1'b1, "A raised no retrain request");
       expect_true(b_down == 0, $sformatf("B link_up low for %0d cycles after A's reset", b_down));
       expect_true(a_up == 0, $sformatf("A came up %0d cycles without the peer's INIT", a_up));
-      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_RETRAIN, "B STATUS with retrain");
+      read_status_port(END_A, STATUS_NO_INIT, "A after B's flit");
+      read_nonzero(END_A, NO_INIT, "after B's flits");
+      read_zero(END_A, PEER_RESTARTS, "at the end that was reset");
+      read_zero(END_A, RX_DELIVERED, "while A is down");
+      silence(END_B);
+      write_plain(END_A, REG_STATUS, STATUS_NO_INIT);
+      read_status_port(END_A, 32'h0, "A after a clear with B's line silent");
+
+      // B holds flits that A will never acknowledge, so it keeps replaying
+      // and its replay limit raises RETRAIN
+      wait_retrain(END_B, (LIMIT + 2) * TIMEOUT);
+      read_status_port(END_B, STATUS_LINK_UP | STATUS_RETRAIN, "B at its replay limit");
       env.read_counter(END_B, EXPIRIES, value);
       expect_true(value >= LIMIT, $sformatf("B EXPIRIES %0d at retrain", value));
-      env.read_counter(END_B, RX_IGNORED, value);
-      expect_true(value > 0, "B counted none of A's INITs");
-      env.read_counter(END_A, RX_IGNORED, value);
-      expect_true(value > 0, "A counted none of B's flits before its INIT handshake");
-      env.read_counter(END_A, RX_DELIVERED, value);
-      expect_true(value == 0, $sformatf("A delivered %0d flits while down", value));
-
-      // B keeps replaying
       env.read_counter(END_B, TX_REPLAYS, value);
       env.wait_cycles(2 * TIMEOUT);
-      begin
-        longint later;
-        env.read_counter(END_B, TX_REPLAYS, later);
-        expect_true(later > value, "B stopped replaying after retrain");
-      end
+      env.read_counter(END_B, TX_REPLAYS, later);
+      expect_true(later > value, "B stopped replaying after retrain");
 
       // RETRAIN is write-one-to-clear. A long timeout keeps a later expiry
       // away from the clear.
       write_plain(END_B, REG_REPLAY_TIMEOUT, 32'hFFFF);
-      write_plain(END_B, REG_STATUS, 32'h0);
-      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_RETRAIN, "B STATUS after writing 0");
       write_plain(END_B, REG_STATUS, STATUS_RETRAIN, 4'h0);
-      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_RETRAIN, "B STATUS after no strobe");
-      expect_true(env.vif[END_B].retrain_req === 1'b1, "retrain_req fell without a clear");
-      write_plain(END_B, REG_STATUS, STATUS_RETRAIN, 4'h1);
-      env.wait_cycles(2);
-      expect_true(env.vif[END_B].retrain_req === 1'b0, "retrain_req still high after the clear");
-      read_expect(END_B, REG_STATUS, STATUS_LINK_UP, "B STATUS after clear");
+      read_expect(END_B, REG_STATUS, STATUS_LINK_UP | STATUS_RETRAIN, "B after no strobe");
+      write_plain(END_B, REG_STATUS, STATUS_RETRAIN);
+      read_status_port(END_B, STATUS_LINK_UP, "B after the RETRAIN clear");
       env.wait_cycles(500);
-      expect_true(env.vif[END_B].retrain_req === 1'b0, "retrain_req rose again without an expiry");
+      expect_true(env.vif[END_B].retrain_req === 1'b0, "retrain_req rose again without a cause");
 
       // The integrator resets both ends
+      for (int e = 0; e < 2; e++) env.channel[e].clear_faults();
       restart(1, 1, 4);
       bring_up();
-      read_expect(END_B, REG_STATUS, STATUS_LINK_UP, "B STATUS after both reset");
+      read_status_port(END_A, STATUS_LINK_UP, "A after both reset");
+      read_status_port(END_B, STATUS_LINK_UP, "B after both reset");
       read_expect(END_B, REG_REPLAY_TIMEOUT, REPLAY_TIMEOUT_RESET, "B REPLAY_TIMEOUT after reset");
       traffic_both(TRAFFIC_BURSTY, 300);
       finish();

@@ -219,35 +219,70 @@ package acf_link_tests_review_pkg;
     endtask
   endclass
 
-  // Idle-line latency, both ways, single flits with gaps
+  // Idle-line latency: single flits whose last protocol beat is swept over
+  // the phases of the NOP slots, at one end at a time
   class test_latency extends acf_link_measure;
+    localparam int ROUNDS = 4;
+
     function new(acf_link_env env);
       super.new(env, "latency");
     endfunction
 
+    // The slot grid is fixed while the line is ready, so delaying the start
+    // of a flit by 0 to FLIT_BEATS - 1 cycles from a slot's first beat
+    // covers every phase
+    task sweep_one(int e, int delay);
+      virtual acf_link_end_if v;
+      v = env.vif[e];
+      do @(negedge v.clk); while (!(v.line_tx_valid === 1'b1 && v.line_tx_sof === 1'b1));
+      repeat (delay) @(negedge v.clk);
+      env.traffic[e].start(TRAFFIC_SATURATED, 1);
+      do @(negedge v.clk); while (!env.traffic[e].idle());
+      env.wait_cycles(4 * FLIT_BEATS);
+    endtask
+
     virtual task run();
       env.set_round_trip(100);
-      for (int e = 0; e < 2; e++) begin
-        env.traffic[e].on_max = 1;
-        env.traffic[e].off_min = 60;
-        env.traffic[e].off_max = 200;
-        env.check[e].measure_latency = 1;
-      end
+      for (int e = 0; e < 2; e++) env.check[e].measure_latency = 1;
       bring_up();
-      traffic_both(TRAFFIC_BURSTY, 300);
+      env.wait_cycles(200);
+      for (int e = 0; e < 2; e++)
+        for (int round = 0; round < ROUNDS; round++)
+          for (int delay = 0; delay < FLIT_BEATS; delay++) sweep_one(e, delay);
       finish();
+
       for (int e = 0; e < 2; e++) begin
-        env.check[e].tx_latency.print();
-        env.check[e].rx_latency.print();
-        $display("%s: last protocol beat to first line beat, min %0d max %0d", env.check[e].name,
-                 env.check[e].tx_latency.minimum, env.check[e].tx_latency.maximum);
-        measure($sformatf(
-                "%s flits later than 4 cycles or than the slot in progress", env.check[e].name),
-                env.check[e].tx_late, 0, 0);
-        measure($sformatf("%s last line beat to first delivered transfer, max", env.check[e].name),
-                env.check[e].rx_latency.maximum, 6, 0);
-        expect_true(env.check[e].tx_latency.total >= 250 && env.check[e].rx_latency.total >= 250,
-                    "too few latency samples");
+        acf_link_end_check c;
+        string line;
+        int best, worst, missing;
+        c = env.check[e];
+        line = "";
+        best = -1;
+        worst = -1;
+        missing = 0;
+        for (int phase = 0; phase < FLIT_BEATS; phase++) begin
+          if (c.phase_samples[phase] == 0) begin
+            missing++;
+            line = {line, $sformatf(" %0d:-", phase)};
+            continue;
+          end
+          line = {line, $sformatf(" %0d:%0d", phase, c.phase_worst[phase])};
+          if (best < 0 || c.phase_worst[phase] < best) best = c.phase_worst[phase];
+          if (c.phase_worst[phase] > worst) worst = c.phase_worst[phase];
+        end
+        c.tx_latency.print();
+        c.rx_latency.print();
+        $display("%s: last protocol beat to first line beat by phase, phase:cycles%s", c.name,
+                 line);
+        expect_true(missing == 0, $sformatf(
+                    "%s: %0d of %0d phases not measured", c.name, missing, FLIT_BEATS));
+        measure($sformatf("%s line latency at the best phase", c.name), best, 4, 0);
+        measure($sformatf("%s line latency at the worst phase, behind a NOP", c.name), worst,
+                4 + FLIT_BEATS - 1, 0);
+        measure($sformatf("%s last line beat to first delivered transfer, max", c.name),
+                c.rx_latency.maximum, 6, 0);
+        expect_true(c.rx_latency.total >= ROUNDS * FLIT_BEATS, $sformatf(
+                    "%s: only %0d delivery latency samples", c.name, c.rx_latency.total));
       end
     endtask
   endclass
