@@ -42,6 +42,9 @@ Signal             Width   Meaning
 ================== ======= ===================================================
 txb_wr_seq         SEQ_W   number of the next flit to be taken; every flit
                            below it is complete and can be sent
+txb_take_last      1       the last beat of flit ``txb_wr_seq`` is taken in
+                           this cycle (not registered, one gate from
+                           ``tx_in_valid``)
 txb_base_seq       SEQ_W   oldest held flit
 txb_ack_moved      1       pulse: ``txb_base_seq`` moved in this cycle
 txb_rd_data        LINE_W  beat read ``TXB_RD_LAT`` = 2 cycles after its
@@ -152,12 +155,12 @@ Transmit buffer
 
 The transmit buffer writes each protocol beat straight into the replay RAM in
 the cycle it is taken, at row slot * FLIT_BEATS + beat, where the slot is the
-low TX_W bits of ``txb_wr_seq``. A beat counter finds the last beat of a flit,
-and ``txb_wr_seq`` moves in the cycle after it, when the flit is already in
-the RAM, so the scheduler can read it at once. Reads take two cycles. The RAM
-wrapper registers the macro output, and we register the output of its bank
-mux once more, so that the 8:1 mux over 320 bits does not meet the
-scheduler's logic in one cycle.
+low TX_W bits of ``txb_wr_seq``. A beat counter finds the last beat of a flit.
+In that cycle ``txb_take_last`` tells the scheduler, which may already give
+the flit a slot, and ``txb_wr_seq`` moves in the cycle after. Reads take two
+cycles. The RAM wrapper registers the macro output, and we register the
+output of its bank mux once more, so that the 8:1 mux over 320 bits does not
+meet the scheduler's logic in one cycle.
 
 ``tx_in_ready`` is a flop. It is computed from the next value of
 ``txb_wr_seq``, the current base and the scheduler's hold, and is low when the
@@ -168,8 +171,9 @@ released in the cycle before. In that cycle the full check already keeps the
 slot closed, and from the next cycle on the hold check does. A released slot
 takes beats from the cycle after ``txb_ack_moved``. The ack window test needs
 two 10-bit subtractions and a compare. ``txb_base_seq`` and ``txb_ack_moved``
-are registered, and the ack error pulse leaves without a register so the
-event stays within its budget.
+are registered. Two signals leave without a register: the ack error pulse,
+so that the event stays within its budget, and ``txb_take_last``, for the
+transmit latency (see Latency below).
 
 Transmit scheduler
 ~~~~~~~~~~~~~~~~~~
@@ -206,8 +210,9 @@ Slot decision
 
 The decision takes, in order, an INIT while ``rxo_link_up`` is low, the first
 live entry of the selective queue, the next flit of a running go-back-N
-replay, the flit at ``sch_send_seq`` when it is below ``txb_wr_seq``, or a NOP
-with seq ``sch_send_seq``. The first read of a replay issues in the cycle
+replay, the flit at ``sch_send_seq`` when it is below ``txb_wr_seq`` or its
+last beat is being taken (``txb_take_last``), or a NOP with seq
+``sch_send_seq``. The first read of a replay issues in the cycle
 after the decision, and the transmit buffer applies a peer ack at the end of
 the cycle it sees it. So the decision checks every candidate against the held
 window as it will stand in the read cycle: an ack on ``rxo_peer_ack`` in the
@@ -270,12 +275,22 @@ events pulse one cycle after the line takes it. ``sch_ev_req_drop`` and
 Latency
 ^^^^^^^
 
-A flit completes in the buffer when ``txb_wr_seq`` moves, one cycle after its
-last protocol beat. If that meets a slot decision, its first line beat leaves
-four cycles later, five after the last protocol beat. Otherwise it waits for
-the NOP slot in progress, up to ``FLIT_BEATS - 1`` cycles more (12 cycles at
-the default size, 6 at the formal size). The registered read request, the
-two-cycle read and the registered line output set these five cycles.
+A flit can take the slot decision in the cycle its last protocol beat is
+taken, because the decision looks at ``txb_take_last`` as well as
+``txb_wr_seq``. Beat 0 has been in the RAM for ``FLIT_BEATS - 1`` cycles by
+then, and beat ``k`` is read ``k + 1`` cycles after the decision at the
+earliest, so every beat is written before it is read. With the line ready the
+first line beat then leaves four cycles after the last protocol beat: the
+registered read request, the two-cycle read and the registered line output.
+For example, a last beat taken in cycle 100 that meets a slot boundary is
+decided in cycle 100, read in 101, merged in 103 and on ``line_tx`` in 104.
+Otherwise the flit waits for the NOP slot in progress, up to
+``FLIT_BEATS - 1`` cycles more (11 cycles in all at the default size, 5 at
+the formal size).
+
+The strobe is a path from ``tx_in_valid`` through one AND gate into the slot
+decision, which it joins late, at the choice between a new flit and a NOP. It
+does not reach the window arithmetic, the queue or the read address.
 
 Receive check
 ~~~~~~~~~~~~~

@@ -84,6 +84,7 @@ module acf_link #(
 
   // Transmit buffer
   wire [SEQ_W-1:0] txb_wr_seq;
+  wire txb_take_last;
   wire [SEQ_W-1:0] txb_base_seq;
   wire txb_ack_moved;
   wire [LINE_W-1:0] txb_rd_data;
@@ -206,6 +207,7 @@ module acf_link #(
       .sch_rd_beat(sch_rd_beat),
       .txb_rd_data(txb_rd_data),
       .txb_wr_seq(txb_wr_seq),
+      .txb_take_last(txb_take_last),
       .txb_base_seq(txb_base_seq),
       .txb_ack_moved(txb_ack_moved),
       .txb_ev_ack_err(txb_ev_ack_err)
@@ -227,6 +229,7 @@ module acf_link #(
       .line_tx_sof(line_tx_sof),
       .line_tx_data(line_tx_data),
       .txb_wr_seq(txb_wr_seq),
+      .txb_take_last(txb_take_last),
       .txb_base_seq(txb_base_seq),
       .txb_ack_moved(txb_ack_moved),
       .txb_rd_data(txb_rd_data),

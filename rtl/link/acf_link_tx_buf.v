@@ -28,6 +28,7 @@ module acf_link_tx_buf #(
     sch_rd_beat,
     txb_rd_data,
     txb_wr_seq,
+    txb_take_last,
     txb_base_seq,
     txb_ack_moved,
     txb_ev_ack_err
@@ -59,6 +60,7 @@ module acf_link_tx_buf #(
   // verilator lint_on UNUSEDSIGNAL
   output wire [LINE_W-1:0] txb_rd_data;
   output wire [SEQ_W-1:0] txb_wr_seq;
+  output wire txb_take_last;
   output wire [SEQ_W-1:0] txb_base_seq;
   output wire txb_ack_moved;
   output wire txb_ev_ack_err;
@@ -77,7 +79,11 @@ module acf_link_tx_buf #(
 
   // Intake
   wire txb_take = tx_in_valid && txb_ready_q;
-  wire txb_take_last = txb_take && (txb_wr_beat_q == BEAT_LAST);
+
+  // The last-beat strobe leaves without a register, so that the scheduler can
+  // give the flit the slot that starts in the cycle of its last beat.
+  assign txb_take_last = txb_take && (txb_wr_beat_q == BEAT_LAST);
+
   wire [SEQ_W-1:0] txb_wr_seq_next = txb_take_last ? txb_wr_seq_q + SEQ_ONE : txb_wr_seq_q;
   wire [TX_ROW_W-1:0] txb_wr_row = {txb_wr_seq_q[TX_W-1:0], txb_wr_beat_q};
 

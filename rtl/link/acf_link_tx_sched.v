@@ -20,6 +20,7 @@ module acf_link_tx_sched #(
     line_tx_sof,
     line_tx_data,
     txb_wr_seq,
+    txb_take_last,
     txb_base_seq,
     txb_ack_moved,
     txb_rd_data,
@@ -67,6 +68,7 @@ module acf_link_tx_sched #(
 
   // Transmit buffer
   input wire [SEQ_W-1:0] txb_wr_seq;
+  input wire txb_take_last;
   input wire [SEQ_W-1:0] txb_base_seq;
   input wire txb_ack_moved;
   input wire [LINE_W-1:0] txb_rd_data;
@@ -248,12 +250,14 @@ module acf_link_tx_sched #(
   wire [SEQ_W-1:0] sch_gbn_seq = sch_gbn_ptr_held ? sch_gbn_ptr_q : sch_oldest;
   wire [SEQ_W-1:0] sch_gbn_after = sch_gbn_seq + SEQ_ONE;
 
-  // Slot decision, taken when beat 0 of a slot is issued
+  // Slot decision, taken when beat 0 of a slot is issued. A flit can take the
+  // slot in the cycle of its last beat, as each beat is written before its read.
   wire sch_issue = (sch_occ_q != OCC_FULL);
   wire sch_pick = sch_issue && (sch_iss_beat_q == {BEAT_W{1'b0}});
+  wire sch_unsent = (sch_send_q != txb_wr_seq) || txb_take_last;
   wire sch_pick_queue = rxo_link_up && sch_queue_any;
   wire sch_pick_gbn = rxo_link_up && !sch_queue_any && sch_gbn_go;
-  wire sch_pick_new = rxo_link_up && !sch_queue_any && !sch_gbn_go && (sch_send_q != txb_wr_seq);
+  wire sch_pick_new = rxo_link_up && !sch_queue_any && !sch_gbn_go && sch_unsent;
   wire sch_pick_read = sch_pick_queue || sch_pick_gbn || sch_pick_new;
   wire sch_pick_replay = sch_pick_queue || sch_pick_gbn;
   wire [HDR_TYPE_W-1:0] sch_pick_type = !rxo_link_up ? TYPE_INIT :
@@ -327,10 +331,6 @@ module acf_link_tx_sched #(
     end
   end
 
-  always @(posedge clk) begin
-    for (i = 0; i < REQ_DEPTH; i = i + 1) sch_queue_q[i] <= sch_queue_next[i];
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_send_q <= {SEQ_W{1'b0}};
@@ -357,6 +357,10 @@ module acf_link_tx_sched #(
         sch_gbn_q <= sch_gbn_go && (sch_gbn_after != sch_send_q);
       end
     end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < REQ_DEPTH; i = i + 1) sch_queue_q[i] <= sch_queue_next[i];
   end
 
   // Replay timer and sticky retrain; a set wins over a clear

@@ -36,6 +36,7 @@ module tb_link_tx_buf;
   logic [BEAT_W-1:0] sch_rd_beat;
   logic [LINE_W-1:0] txb_rd_data;
   logic [SEQ_W-1:0] txb_wr_seq;
+  logic txb_take_last;
   logic [SEQ_W-1:0] txb_base_seq;
   logic txb_ack_moved;
   logic txb_ev_ack_err;
@@ -66,6 +67,7 @@ module tb_link_tx_buf;
       .sch_rd_beat(sch_rd_beat),
       .txb_rd_data(txb_rd_data),
       .txb_wr_seq(txb_wr_seq),
+      .txb_take_last(txb_take_last),
       .txb_base_seq(txb_base_seq),
       .txb_ack_moved(txb_ack_moved),
       .txb_ev_ack_err(txb_ev_ack_err)
@@ -139,6 +141,7 @@ module tb_link_tx_buf;
   int cov_released_read;
   int cov_read_beats;
   int cov_beats;
+  int cov_take_last;
   int ack_errs_seen;
 
   task automatic fail(string what);
@@ -226,8 +229,11 @@ module tb_link_tx_buf;
       if (SEQ_W'(sch_rd_seq - m_base) >= SEQ_W'(m_wr_seq - m_base)) cov_released_read++;
     end
 
-    // Intake
+    // Intake, with the last-beat strobe in the cycle of the beat
     take = tx_in_valid && tx_in_ready;
+    if (txb_take_last !== (take && m_beat == FLIT_BEATS - 1))
+      fail($sformatf("txb_take_last %b on beat %0d, taken %b", txb_take_last, m_beat, take));
+    if (txb_take_last === 1'b1) cov_take_last++;
     wr_next = m_wr_seq;
     if (take) begin
       cov_beats++;
@@ -354,7 +360,7 @@ module tb_link_tx_buf;
     if (!rst_n) begin
       checks++;
       if (tx_in_ready !== 1'b0 || txb_ack_moved !== 1'b0 || txb_wr_seq !== '0 ||
-          txb_base_seq !== '0 || txb_ev_ack_err !== 1'b0) begin
+          txb_base_seq !== '0 || txb_ev_ack_err !== 1'b0 || txb_take_last !== 1'b0) begin
         fail("outputs not at reset values during reset");
         cycles_failed++;
       end
@@ -446,6 +452,7 @@ module tb_link_tx_buf;
     cov_released_read = 0;
     cov_read_beats = 0;
     cov_beats = 0;
+    cov_take_last = 0;
     ack_errs_seen = 0;
     force_replay_oldest = 1'b0;
     force_ack_all = 1'b0;
@@ -467,7 +474,7 @@ module tb_link_tx_buf;
     $display("tb_link_tx_buf: %0d full cycles, %0d cycles held for a released read, %0d acks moved, %0d ack errors",
              cov_full, cov_hold_block, cov_ack_move, cov_ack_err);
     if (cov_full == 0 || cov_hold_block == 0 || cov_ack_err == 0 || cov_released_read == 0 ||
-        cov_ack_move == 0)
+        cov_ack_move == 0 || cov_take_last == 0)
       fail("a required case was never reached");
     if (ack_errs_seen != cov_ack_err) fail("ack error pulses differ from the model's count");
     if (errors > cycles_failed) cycles_failed = errors;

@@ -66,6 +66,7 @@ module tb_link_tx_sched;
   wire line_tx_sof;
   wire [LINE_W-1:0] line_tx_data;
   logic [SEQ_W-1:0] txb_wr_seq;
+  logic txb_take_last;
   logic [SEQ_W-1:0] txb_base_seq;
   logic txb_ack_moved;
   logic [LINE_W-1:0] txb_rd_data;
@@ -115,6 +116,7 @@ module tb_link_tx_sched;
       .line_tx_sof(line_tx_sof),
       .line_tx_data(line_tx_data),
       .txb_wr_seq(txb_wr_seq),
+      .txb_take_last(txb_take_last),
       .txb_base_seq(txb_base_seq),
       .txb_ack_moved(txb_ack_moved),
       .txb_rd_data(txb_rd_data),
@@ -225,6 +227,7 @@ module tb_link_tx_sched;
   logic [SEQ_W-1:0] e_base;
   logic [BEAT_W-1:0] e_wr_beat;
   bit e_ready;
+  bit e_take_last;
   bit in_valid;
   logic [LINE_W-1:0] in_data;
   logic [LINE_W-1:0] rd_stage;
@@ -297,6 +300,7 @@ module tb_link_tx_sched;
     e_base = '0;
     e_wr_beat = '0;
     e_ready = 1'b0;
+    e_take_last = 1'b0;
     line_next = '0;
     single_gap = 0;
     for (int s = 0; s < SEQ_NUMS; s++) sent_once[s] = 1'b1;
@@ -330,6 +334,7 @@ module tb_link_tx_sched;
   task automatic drive_reset();
     line_tx_ready <= 1'b0;
     txb_wr_seq <= '0;
+    txb_take_last <= 1'b0;
     txb_base_seq <= '0;
     txb_ack_moved <= 1'b0;
     txb_rd_data <= '0;
@@ -562,7 +567,8 @@ module tb_link_tx_sched;
           if (m_gbn_ptr == m_send) m_gbn = 1'b0;
         end else m_gbn = 1'b0;
       end
-      if (!done && m_send != e_wr) begin
+      // A flit whose last beat is taken in this cycle can be picked at once
+      if (!done && (m_send != e_wr || e_take_last)) begin
         slot.kind = K_NEW;
         slot.seq = m_send;
         m_send = m_send + 1'b1;
@@ -717,6 +723,7 @@ module tb_link_tx_sched;
     logic [TX_ROW_W-1:0] rd_row = {sch_rd_seq[TX_W-1:0], sch_rd_beat};
     logic [TX_ROW_W-1:0] wr_row = {e_wr[TX_W-1:0], e_wr_beat};
     bit take = in_valid && e_ready;
+    bit in_next;
 
     // Read of the row as it stands before this cycle's write
     txb_rd_data <= rd_stage;
@@ -757,13 +764,16 @@ module tb_link_tx_sched;
     txb_base_seq <= base_next;
     txb_ack_moved <= moved;
 
-    // Protocol side
+    // Protocol side, with the last-beat strobe of the next cycle
     if (k_single) begin
       if (take && e_wr_beat == 0) single_gap = 3 + rnd() % (3 * FLIT_BEATS);
       else if (single_gap > 0 && e_wr_beat == 0) single_gap--;
-      in_valid <= (e_wr_beat != 0) || (single_gap == 0 && wr_next == m_send && e_base == wr_next);
-    end else in_valid <= chance(k_in);
-    in_data <= random_beat();
+      in_next = (e_wr_beat != 0) || (single_gap == 0 && wr_next == m_send && e_base == wr_next);
+    end else in_next = chance(k_in);
+    in_valid <= in_next;
+    in_data  <= random_beat();
+    e_take_last = in_next && e_ready && (e_wr_beat == BEAT_W'(FLIT_BEATS - 1));
+    txb_take_last <= e_take_last;
   endtask
 
   // Peer acks and requests
@@ -1009,6 +1019,9 @@ module tb_link_tx_sched;
     covered(cov_req_sent, "request in a header");
     covered(cov_backpressure, "line backpressure");
     check(lat_count > 0, "no latency measured");
+    check(lat_min <= 4, $sformatf("best latency %0d cycles, target 4", lat_min));
+    check(lat_max <= 4 + FLIT_BEATS - 1, $sformatf(
+          "worst latency %0d cycles, above 4 plus a NOP slot in progress", lat_max));
     check(taken.size() <= 2, $sformatf("%0d taken requests never sent", taken.size()));
 
     $display("tb_link_tx_sched: size %s, %0d cycles", SIZE_NAME, cyc);
