@@ -296,10 +296,11 @@ COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv d
 
 # Tests of these file lists run in the simulator only: the reduced and
 # FCR = 1 builds of the top level, each of which would add a model of about
-# 150 MB of C++, the reference model, which holds no RTL, and the reset test,
+# 150 MB of C++, the reference model, which holds no RTL, and the reset tests,
 # which looks for X that a two-state model never shows. The unit tests of
 # the reduced and FCR = 1 builds run here.
-COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f dv/gate/reset_x.f
+COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f dv/gate/reset_x.f \
+  dv/gate/link_reset_x.f
 # The three longest top-level tests run in the simulator too, where they take
 # a quarter to a third of the time, and the other tests reach what they cover.
 COV_SKIP_TESTS := top_uc1_random top_uc2_rate top_uc5_encoder

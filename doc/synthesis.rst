@@ -327,7 +327,77 @@ into two stages in design, and no CRC matrix or receive-buffer read path is
 among the five.
 
 The link layer was not laid out, and its netlist was not checked for
-equivalence or simulated at gate level.
+equivalence.
+
+Gate level
+~~~~~~~~~~
+
+The netlist of ``make synth SYN_TOP=acf_link`` (43,624 cells and 5,910
+registers in this run) also runs in the simulator, in the same way as the
+codec's. The simulator reads it with the platform's cell models and the
+register-file model, with timing off, and every flop and macro output starts
+at X. ``dv/gate/acf_link_gate.sv`` stands in for ``acf_link``, so the link
+testbenches run unchanged on two netlist instances back to back. The units'
+bound checkers are not in the top-level file list, and they could not bind
+into the flat netlist anyway.
+
+``make gate-link-sim`` runs the top-level test ``link_random`` with seed 1
+(``GATE_LINK_SEED``) and 3,000 flits each way (``GATE_LINK_FLITS``). That
+seed draws a one-way delay of 122 cycles and about 3% bad flits on each
+line (flipped bits, poison and cut flits), so the run also goes through
+replays, stray beats and a full receive window. The expected values come
+from the testbench's reference model, as in the RTL run.
+
+``make gate-link-reset-x`` runs ``dv/gate/tb_link_reset_x.sv``, which joins
+two ends through a line of 12 cycles that stalls and poisons a beat now and
+then. It samples nine control outputs of each end at every falling edge:
+``link_up``, ``retrain_req``, ``line_tx_valid``, ``line_tx_sof``,
+``rx_out_valid``, ``rx_out_sof``, ``tx_in_ready``, ``pready`` and
+``pslverr``. They must never be X. Every output must be low in reset and in
+the cycle in which reset is released, which is how the link testbench reads
+the first cycle after reset. Line and protocol data must be known whenever
+their valid is high. The test resets both ends from X, then end B alone in
+mid-traffic, after which both ends must raise ``retrain_req``, and then both
+ends in mid-traffic, after which neither may. Every control output must go
+high after each reset of both ends, and every flit taken must be delivered.
+The file list ``dv/gate/link_reset_x.f`` runs the same test on the RTL.
+
+``make gate-link`` runs both targets. The results below are single runs with
+2 simulation threads, compilation included.
+
+=========================== ========================== ============================ ======
+Check                       Target                     Result                       Time
+=========================== ========================== ============================ ======
+link_random, 3,000 flits    ``make gate-link-sim``     passed, 15,991 checks,       28 s
+each way                                               3,000 flits delivered each
+                                                       way after 286 and 295
+                                                       replays
+Reset from X, netlist       ``make gate-link-reset-x`` passed, 4,404 checks (30 in  6 s
+                                                       reset, 492 idle, the rest
+                                                       with traffic)
+Reset from X, RTL           the same test on the RTL   the same 4,404 checks passed 2 s
+=========================== ========================== ============================ ======
+
+To see the reset check fail, we removed the reset of one flop at a time in
+copies of the netlist, outside the project, and ran ``gate-link-reset-x``
+on each with ``GATE_LINK_NETLIST``. Every run failed.
+
+=================================== ==============================================
+Flop without reset                  Outcome
+=================================== ==============================================
+``u_rx_order.rxo_link_up_q``        ``link_up`` X from the first check in reset
+``u_tx_sched.sch_fifo_count_q[0]``  ``line_tx_valid`` and ``line_tx_sof`` X from
+                                    the first rising edge after reset
+``u_rx_check.rxc_in_flit_q``        ``rx_out_valid`` and ``rx_out_sof`` X from
+                                    cycle 342 after reset, in the first traffic
+``u_tx_buf.txb_wr_beat_q[0]``       ``tx_in_ready`` X from cycle 308 after reset,
+                                    in the first traffic
+``u_regs.apb_ready_q``              ``pready`` X in the first reset, 2 checks
+                                    failed
+=================================== ==============================================
+
+An inverter on ``rx_out_data[5]`` changed to a buffer failed
+``gate-link-sim`` (200 flits) on every delivered flit.
 
 Not run
 -------
