@@ -185,8 +185,9 @@ to a receiver that has just restarted, so each end starts with a handshake.
 After reset the transmit half sends INIT flits in every slot, with
 ``init_seen`` set once its own receive half has received a good INIT. The
 receive half ignores every flit whose last beat arrives within
-``INIT_HOLDOFF`` cycles of the end of reset, and after that every flit until
-its first good INIT. It counts the ignored ones, good or bad (RX_IGNORED or
+``INIT_HOLDOFF`` cycles of the end of reset (in cycles 0 to
+``INIT_HOLDOFF - 1``, where cycle 0 is the first with ``rst_n`` high), and
+after that every flit until its first good INIT. It counts the ignored ones, good or bad (RX_IGNORED or
 RX_BAD). The hold-off must be at least the line's one-way delay. Without it,
 an INIT from the previous start that is still in the line would be taken as
 the peer's first INIT, and the old payload flits behind it would be
@@ -587,7 +588,9 @@ Reset
 Reset of the block clears all of its state: both sequence spaces, both
 buffers, the window, the timers, the retrain request, the counters and the
 registers, which return to their reset values. The outputs are low during
-reset and in the first cycle after it. The line port starts sending INITs
+reset and in the first cycle after it, up to the first rising edge of
+``clk`` at which ``rst_n`` is high. From that edge ``tx_in_ready`` and the
+APB port's outputs can change. The line port starts sending INITs
 within 8 cycles. The APB port returns ``pready`` only for accesses that
 start after reset ends, and an access that starts in the first cycle after
 reset completes normally. Flits that the protocol layer offered but that were
