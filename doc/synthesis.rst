@@ -181,10 +181,12 @@ and the Berlekamp-Massey engines are laid out inside the units that hold
 them, and ``acf_rx`` and ``acf_top`` only wire units together. We have not
 tried a layout of the whole block.
 
-``make pnr`` runs every unit and then prints one table of all of them, and
-``make pnr-acf_solver`` (for example) runs one unit. Units run one after the
-other unless make gets ``-j``, and ``PNR_CORES`` sets the threads of each
-layout (4 by default). Everything a run writes stays in ``build/pnr/UNIT``.
+``make pnr`` runs every layout of the decoder and the link layer and then
+prints one table of all of them. ``make pnr-codec`` and ``make pnr-link``
+run the layouts of one block, and ``make pnr-acf_solver`` (for example) runs
+one unit. Units run one after the other unless make gets ``-j``, and
+``PNR_CORES`` sets the threads of each layout (4 by default). Everything a
+run writes stays in ``build/pnr/UNIT``.
 Each unit goes through the same four steps, from one config
 (``syn/pnr/config.mk``, with the unit named by ``PNR_UNIT``) and one SDC
 (``syn/pnr/constraints.sdc``):
@@ -326,8 +328,120 @@ of the order unit (+597 ps). The find-first over the 64 hole bits was split
 into two stages in design, and no CRC matrix or receive-buffer read path is
 among the five.
 
-The link layer was not laid out, and its netlist was not checked for
-equivalence.
+Layout of the link layer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole link layer at its default size is 43,007 cells, past the 40,000
+that we lay out in one piece. ``make pnr-link`` therefore lays out each unit
+alone at its default parameters (``acf_link_tx_buf``,
+``acf_link_tx_sched``, ``acf_link_rx_check``, ``acf_link_rx_order`` and
+``acf_link_regs``), and then the whole ``acf_link`` at a reduced size, so
+that the paths between the units are placed, routed and timed as well. The
+CRC matrices are laid out inside the scheduler and the receive check, which
+hold them. Every layout uses the decoder's config and SDC and goes through
+the same four steps (see Layout above).
+
+The reduced block keeps ``LINE_W``, ``FLIT_BEATS``, ``SEQ_W`` and the CRC at
+their defaults and sets ``TX_FLITS`` = 32 and ``RX_FLITS`` = 16, which keeps
+the two windows in the default ratio and meets the range rule (81 of 1,024
+sequence numbers). It comes to 39,494 cells at synthesis. Most of the logic
+is the 320-bit datapath and the CRC matrices, which do not shrink with the
+windows, so 64 and 32 flits still came to 40,689 cells. The parameters sit in
+the file list ``syn/pnr/acf_link_reduced.f``, which reads
+``rtl/acf_link.f`` and overrides the top's parameters. Synthesis and the
+equivalence reference both read that list, so both sides of the check are
+``acf_link`` at the same size. The layout is named ``acf_link_reduced`` in
+``build/pnr`` and in the tables, and its top module stays ``acf_link``.
+
+The two buffers go through the RAM wrapper onto ``fakeregfile_128x64``
+macros, in banks of 128 rows.
+
+===================== ================= ============ ============= ======
+Layout                Buffer            Rows x bits  Banks x       Macros
+                                                     columns
+===================== ================= ============ ============= ======
+``acf_link_tx_buf``   replay            1,024 x 320  8 x 5         40
+``acf_link_rx_order`` receive           256 x 640    2 x 10        20
+``acf_link_reduced``  replay            256 x 320    2 x 5         10
+``acf_link_reduced``  receive           64 x 640     1 x 10        10
+===================== ================= ============ ============= ======
+
+``syn/pnr/macros.tcl`` stacks them in columns as for the decoder. The
+columns need more core than 45% utilization gives where the macros are
+nearly all of the area, so the config sets 22% for the transmit buffer (a
+core of about 229 um a side, six macros to a column) and 26% for the
+receive order unit. At 30% the receive order unit's core held only three
+macros to a column and the macro placement stopped. The reduced block fits
+at 45%.
+
+The link layer's layouts repair hold with 20 ps in hand
+(``HOLD_SLACK_MARGIN``). Without it the receive order unit met hold after
+the last repair but came out of detailed routing at -15.3 ps at WC, from
+the input port ``rxc_wr_valid`` through one AND gate to the write enable of
+a receive-buffer macro. The port's early delay (56 ps) does not follow the
+clock tree, whose latency at the macro is 169 ps at WC, so these paths are
+short at the slow corner too. In the whole block the same pin is driven
+from a register of the receive check behind the same clock tree.
+
+Results
+^^^^^^^
+
+================== ======= ====== ====== ===== ======== ====== === ======== =========== =====
+Layout             Cells   Macros Area   Util. Setup,   Hold,  DRC Unrouted Equivalence Time
+                                  (um2)  (%)   WC       BC                              (s)
+================== ======= ====== ====== ===== ======== ====== === ======== =========== =====
+acf_link_tx_buf    11,890  40     12,669 24.1  +692.5   +18.9  0   0        proved      643
+acf_link_tx_sched  19,532  0      2,687  50.4  +534.3   +25.6  0   0        proved      564
+acf_link_rx_check  14,127  0      1,980  53.4  +1,442.6 +33.9  0   0        proved      215
+acf_link_rx_order  16,996  20     7,602  30.1  +515.0   +27.3  0   0        proved      224
+acf_link_regs      4,978   0      691    48.9  +839.4   +32.0  0   0        proved      93
+acf_link_reduced   56,488  20     13,083 51.2  +752.6   +12.2  0   0        proved      1,249
+================== ======= ====== ====== ===== ======== ====== === ======== =========== =====
+
+The columns are those of the decoder's table. The figures come from ``make
+-j3 pnr-link PNR_CORES=1 JOBS=1`` on the current RTL, with three layouts at
+a time on a loaded machine. The receive order unit, the receive check and
+the registers were then run again with the hold margin in place. The
+transmit buffer, the scheduler and the reduced block were laid out without
+the margin and met hold all the same.
+
+The cell counts are well above those of synthesis (2,215 for the transmit
+buffer, 39,494 for the reduced block), because hold repair pads the paths
+from input ports into macros and registers (see Constraints). The protocol
+data ``tx_in_data`` reaches eight banks of replay-buffer macros straight
+from its port, in the transmit buffer and in the reduced block alike.
+
+=================== ====== =================================================
+Layout              Check  Worst path (routed)
+=================== ====== =================================================
+acf_link_tx_buf     setup  ``tx_in_valid`` to ``txb_ready_q`` (52 cells, 42
+                           of them buffers)
+acf_link_tx_buf     hold   ``tx_in_data[192]`` to a replay-buffer macro
+acf_link_tx_sched   setup  ``txb_base_seq[2]`` to ``sch_queue_q[5][1]`` (38
+                           cells)
+acf_link_tx_sched   hold   ``sch_tok_seq_s1[9]`` to ``sch_tok_seq_s2[9]``
+acf_link_rx_check   setup  ``rxc_data_s1[153]`` to ``rxc_crc_q[11]`` (14
+                           cells)
+acf_link_rx_check   hold   ``rxc_even_q[45]`` to ``rxc_wr_data_q[45]``
+acf_link_rx_order   setup  ``cfg_init_holdoff[0]`` to
+                           ``rxo_holdoff_count_q[16]`` (59 cells)
+acf_link_rx_order   hold   ``rxc_wr_data[631]`` to a receive-buffer macro
+acf_link_regs       setup  ``g_counter[4].count_q[0]`` to
+                           ``g_counter[4].count_q[47]`` (51 cells)
+acf_link_regs       hold   ``link_events[12]`` to ``reg_event_q[12]``
+acf_link_reduced    setup  ``u_tx_buf.txb_base_seq_q[1]`` to
+                           ``u_tx_sched.sch_queue_q[5][8]`` (42 cells)
+acf_link_reduced    hold   ``u_rx_check.rxc_wr_data_q[563]`` to a
+                           receive-buffer macro
+=================== ====== =================================================
+
+In the reduced block the hook also writes the worst setup path between
+every pair of units (``signoff_WC_between.txt`` in the layout's reports).
+The peer ack from the receive order unit into the scheduler's selective
+queue, which was the worst path of the placed netlist, meets setup by
++760.3 ps at WC. The worst of all runs from the transmit buffer's base
+sequence number into the same queue (+752.6 ps). Neither comes near
+failing, so the ack path stays as it is.
 
 Gate level
 ~~~~~~~~~~
@@ -404,6 +518,7 @@ Not run
 
 The following were not run:
 
-* a layout of the whole block, of either build,
+* a layout of the whole decoder, of either build, and of the link layer at
+  its default size,
 * layouts of the units of the reduced build,
 * power.

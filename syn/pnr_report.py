@@ -116,6 +116,61 @@ def read_seconds(path):
     return int(text)
 
 
+PATH_REPORTS = [("WC", "setup"), ("BC", "hold")]
+STAGE_LINE = re.compile(r"^\s*\d+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[\^v]\s+(\S+)/\S+\s+\((\S+)\)\s*$", re.MULTILINE)
+BUFFER_CELL = re.compile(r"^(BUF|INV|HB)")
+
+
+def read_worst_path(path):
+    """Returns the path of least slack in a timing report, over all groups."""
+    try:
+        with open(path) as handle:
+            text = handle.read()
+    except OSError as error:
+        raise ReportError(f"{path}: {error.strerror}")
+    worst = None
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.MULTILINE)[1:]:
+        start = re.match(r"Startpoint: (\S+)", block)
+        end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \(", block, re.MULTILINE)
+        if not (start and end and slack):
+            raise ReportError(f"{path}: a path without start, end or slack")
+        arrival = block.split("data arrival time")[0]
+        stages = [(instance, cell) for instance, cell in STAGE_LINE.findall(arrival)
+                  if instance != start.group(1)]
+        candidate = {
+            "start": start.group(1),
+            "end": end.group(1),
+            "slack": float(slack.group(1)),
+            "levels": len(stages),
+            "buffers": sum(1 for _, cell in stages if BUFFER_CELL.match(cell)),
+        }
+        if worst is None or candidate["slack"] < worst["slack"]:
+            worst = candidate
+    if worst is None:
+        raise ReportError(f"{path}: no path")
+    return worst
+
+
+def read_between(path):
+    """Reads the worst setup path between each pair of units of a whole block."""
+    try:
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"{path}: {error.strerror}")
+    paths = []
+    for line_number, line in enumerate(lines[1:], 2):
+        words = line.split()
+        if len(words) != 6 or words[4] != "to":
+            raise ReportError(f"{path}:{line_number}: expected slack, units, start 'to' end")
+        paths.append({"slack": number(path, line_number, words[0]), "from": words[1], "to": words[2],
+                      "start": words[3], "end": words[5]})
+    if not paths:
+        raise ReportError(f"{path}: no path between units")
+    return paths
+
+
 def judge(unit):
     """Returns the reasons that a unit fails sign-off."""
     reasons = list(unit.get("errors", []))
@@ -160,12 +215,22 @@ def unit_rows(unit):
     ]
 
 
+def describe_path(worst):
+    return (f"{worst['slack']:+.1f} ps, {worst['start']} to {worst['end']}, "
+            f"{worst['levels']} cells on the path, {worst['buffers']} of them buffers or inverters")
+
+
 def print_unit(unit):
     rows = unit_rows(unit)
     width = max(len(name) for name, _ in rows)
     print(f"{unit['unit']}")
     for name, value in rows:
         print(f"  {name:<{width}}  {value}")
+    for key, worst in sorted((unit.get("paths") or {}).items()):
+        print(f"  Worst {key} path: {describe_path(worst)}")
+    for between in unit.get("between") or []:
+        print(f"  From {between['from']} to {between['to']}: {between['slack']:+.1f} ps, "
+              f"{between['start']} to {between['end']}")
     reasons = judge(unit)
     print(f"  {'Result':<{width}}  {'pass' if not reasons else 'FAIL'}")
     for reason in reasons:
@@ -183,6 +248,13 @@ def print_summary(units):
     widths = [max(len(row[i]) for row in [headings] + table) for i in range(len(headings))]
     for row in [headings] + table:
         print("  ".join(cell.rjust(widths[i]) if i else cell.ljust(widths[i]) for i, cell in enumerate(row)))
+    paths = [(unit["unit"], key, worst) for unit in units
+             for key, worst in sorted((unit.get("paths") or {}).items())]
+    if paths:
+        print()
+        print("Worst paths")
+        for name, key, worst in paths:
+            print(f"  {name} {key}: {describe_path(worst)}")
 
 
 def main():
@@ -190,6 +262,8 @@ def main():
     parser.add_argument("--unit", help="unit name")
     parser.add_argument("--signoff", help="sign-off report of the layout")
     parser.add_argument("--drc", help="the router's violation report")
+    parser.add_argument("--paths", help="folder of the timing reports of the worst paths")
+    parser.add_argument("--between", help="report of the worst paths between units")
     parser.add_argument("--equivalence", help="file holding the exit status of the equivalence check")
     parser.add_argument("--seconds", help="file holding the run time in seconds")
     parser.add_argument("--out", help="JSON summary of the unit to write")
@@ -216,6 +290,19 @@ def main():
         unit["figures"] = figures
     except (ReportError, TypeError) as error:
         unit["errors"].append(str(error))
+    if args.paths:
+        unit["paths"] = {}
+        for corner, check in PATH_REPORTS:
+            try:
+                unit["paths"][f"{corner} {check}"] = read_worst_path(
+                    f"{args.paths}/signoff_{corner}_{check}.txt")
+            except ReportError as error:
+                unit["errors"].append(str(error))
+    if args.between:
+        try:
+            unit["between"] = read_between(args.between)
+        except ReportError as error:
+            unit["errors"].append(str(error))
     try:
         unit["equivalence"] = read_status(args.equivalence)
     except (ReportError, TypeError) as error:

@@ -1,10 +1,10 @@
-# Layout of one unit of the default build, named by PNR_UNIT, from the
-# netlist that synthesis wrote for it (PNR_NETLIST)
+# Layout of one unit or reduced block, named by PNR_UNIT, with top module
+# PNR_TOP where that differs, from the netlist of synthesis (PNR_NETLIST)
 
 PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(or $(PNR_TOP),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_CONFIG_DIR)/constraints.sdc
@@ -23,10 +23,24 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros.tcl
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 45
+# The buffers of the link layer need a larger core than 45% gives, because
+# the macro columns must fit its height and width. Utilization counts cells
+# and macros together.
+utilization.acf_link_tx_buf = 22
+utilization.acf_link_rx_order = 26
+export CORE_UTILIZATION ?= $(or $(utilization.$(PNR_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Sign-off figures of each corner, read by the report script
+# Hold
+# Detailed routing can take up to about 20 ps of hold slack back after the
+# last repair, at the register-file pins that input ports drive. The link
+# layer's layouts therefore repair hold with 20 ps in hand.
+ifneq ($(filter acf_link%,$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN ?= 20
+endif
+
+# Sign-off figures of each corner, read by the report script, and the paths
+# between the units of a whole block (PNR_BETWEEN_UNITS=1)
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl

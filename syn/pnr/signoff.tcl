@@ -76,3 +76,8 @@ if {[llength $macro_cells] > 0} {
     -to [get_pins -of_objects $macro_cells -filter "direction == input"] \
     > $::env(REPORTS_DIR)/signoff_BC_macro_hold.txt
 }
+
+# Paths between the units of a whole block
+if {[info exists ::env(PNR_BETWEEN_UNITS)] && $::env(PNR_BETWEEN_UNITS)} {
+  source [file join [file dirname [info script]] between.tcl]
+}
