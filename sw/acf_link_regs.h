@@ -5,7 +5,7 @@
 /* Accordion-FEC link layer APB4 registers */
 
 #define ACF_LINK_ID 0x000u  /* RO: Block identifier and release */
-#define ACF_LINK_ID_VALUE 0xACF10001u
+#define ACF_LINK_ID_VALUE 0xACF10100u
 #define ACF_LINK_ID_MINOR_SHIFT 0u  /* release, minor number */
 #define ACF_LINK_ID_MINOR_MASK 0x000000FFu
 #define ACF_LINK_ID_MAJOR_SHIFT 8u  /* release, major number */

@@ -529,8 +529,8 @@ upper bits captured by the most recent low-word read. Counters wrap.
 ======= ================ ====== ==============================================
 Offset  Name             Access Contents
 ======= ================ ====== ==============================================
-0x000   ID               RO     0xACF1_0001: [31:16] block code 0xACF1,
-                                [15:8] major 0, [7:0] minor 1
+0x000   ID               RO     0xACF1_0100: [31:16] block code 0xACF1,
+                                [15:8] major 1, [7:0] minor 0
 0x004   PARAMS           RO     [7:0] FLIT_BEATS, [15:8] SEQ_W,
                                 [23:16] log2 TX_FLITS, [31:24] log2 RX_FLITS
 0x008   CTRL             RW     [0] SEL_EN (reset 1), [1] CLEAR (writing 1

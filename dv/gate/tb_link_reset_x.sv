@@ -35,7 +35,7 @@ module tb_link_reset_x;
   localparam [11:0] REG_TX_REPLAYS = 12'h050;
   localparam [11:0] REG_RX_DELIVERED = 12'h058;
   localparam [11:0] REG_RX_BAD = 12'h060;
-  localparam [31:0] LINK_ID = 32'hACF1_0001;
+  localparam [31:0] LINK_ID = 32'hACF1_0100;
 
   // Checked outputs, the same on both ends
   localparam integer CONTROLS = 9;

@@ -78,7 +78,7 @@ localparam [TIMER_W-1:0] REPLAY_TIMEOUT_RESET = 16'd1024;
 localparam [LIMIT_W-1:0] REPLAY_LIMIT_RESET = 8'd8;
 localparam [TIMER_W-1:0] REQ_TIMEOUT_RESET = 16'd512;
 localparam [TIMER_W-1:0] INIT_HOLDOFF_RESET = 16'd1024;
-localparam [31:0] LINK_ID = 32'hACF1_0001;
+localparam [31:0] LINK_ID = 32'hACF1_0100;
 
 // Counter events, one bit each on the event buses into the registers
 localparam integer EV_TX_PAYLOAD = 0;

@@ -18,7 +18,7 @@ package acf_link_tb_pkg;
   localparam bit [11:0] REG_REQ_TIMEOUT = 12'h018;
   localparam bit [11:0] REG_INIT_HOLDOFF = 12'h01C;
   localparam bit [11:0] REG_COUNTERS = 12'h040;
-  localparam bit [31:0] ID_VALUE = 32'hACF1_0001;
+  localparam bit [31:0] ID_VALUE = 32'hACF1_0100;
 
   // STATUS bits
   localparam bit [31:0] STATUS_RETRAIN = 32'h1;

@@ -31,7 +31,7 @@ module tb_link_regs;
       EV_PEER_RESTART,
       EV_NO_INIT
   };
-  localparam logic [31:0] ID_VALUE = 32'hACF1_0001;
+  localparam logic [31:0] ID_VALUE = 32'hACF1_0100;
   localparam logic [31:0] PARAMS_VALUE = {8'd6, 8'd7, 8'd10, 8'd8};
   localparam int HISTORY = 4;
 
@@ -407,7 +407,7 @@ module tb_link_regs;
   task automatic check_reset_values();
     logic [31:0] value;
     read_reg(12'h000, value);
-    if (value !== 32'hACF1_0001) fail($sformatf("ID 0x%08x", value));
+    if (value !== 32'hACF1_0100) fail($sformatf("ID 0x%08x", value));
     read_reg(12'h004, value);
     if (value !== {8'd6, 8'd7, 8'd10, 8'd8}) fail($sformatf("PARAMS 0x%08x", value));
     read_reg(12'h008, value);
