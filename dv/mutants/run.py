@@ -49,9 +49,14 @@ def apply_fault(row, target):
     note = "in place"
     if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return None
-        number = matches[0]
+        # Of several equal lines, the one nearest the drawn line is taken; a
+        # tie leaves the row without a line.
+        distances = sorted((abs(match - number), match) for match in matches)
+        if len(distances) > 1 and distances[0][0] == distances[1][0]:
+            return None
+        number = distances[0][1]
         note = f"moved to line {number}"
     text = lines[number - 1]
     indent = text[: len(text) - len(text.lstrip())]
