@@ -15,6 +15,10 @@ const
   REPLAY_MODES: 2;
   OLD_FLITS: 1;
   OLD_INIT_KINDS: 0;
+  LONE_RESETS: false;
+  LONE_RESET_OF_FIRST_UP: false;
+  SKEWED_RESETS: false;
+  CHECK_DETECTION: false;
   CORRUPT_DATA: FLIT_COUNT;
 
 type
@@ -29,18 +33,23 @@ type
   LineCount: 0..LINE_DEPTH;
   PendIndex: 0..RX_PENDING - 1;
   PendCount: 0..RX_PENDING;
+  Life: 0..1;
 
   FlitKind: enum { PAYLOAD, NOP, INIT, OLD };
   ReqKind: enum { REQ_NONE, REQ_SELECTIVE, REQ_GO_BACK };
   LinkState: enum { WAIT_INIT, INIT_SEEN, RUNNING };
   SendChoice: enum { SEND_NEW, SEND_NOP };
+  ResetState: enum { SETTLED, LONE, SKEWED };
 
-  -- A bad flit keeps only its bad bit, the rest is undefined.
+  -- A bad flit keeps only its bad bit, the rest is undefined. The life of a
+  -- payload flit counts the sender's resets of one end alone, so that a flit
+  -- from before such a reset is never taken for a new one.
   Flit: record
     bad: boolean;
     kind: FlitKind;
     seq: Seq;
     data: Payload;
+    life: Life;
     ack: Seq;
     req_kind: ReqKind;
     req_seq: Seq;
@@ -60,6 +69,7 @@ type
 
   Endpoint: record
     link: LinkState;
+    init_sent: boolean;
 
     -- transmit half, flit numbers counted from START_SEQ
     oldest: Count;
@@ -76,6 +86,7 @@ type
     claimed: array [Slot] of boolean;
     requested: array [Slot] of boolean;
     data: array [Slot] of SlotData;
+    data_life: array [Slot] of Life;
     ask_high: boolean;
     ask_high_seq: Seq;
     go_back_pending: boolean;
@@ -83,8 +94,10 @@ type
     pend_count: PendCount;
     pend: array [PendIndex] of Pending;
 
-    -- protocol layer view
+    -- protocol layer view, kept over a reset of this end alone
+    life: Life;
     delivered: Count;
+    delivered_life: Life;
   end;
 
 var
@@ -92,6 +105,13 @@ var
   line: array [EndId] of Line;
   selective: boolean;
   clean: boolean;
+
+  -- the reset of one end alone, or the first end of a skewed pair, that the
+  -- integrator has not yet followed with a reset of both
+  reset_state: ResetState;
+  reset_end: EndId;
+  peer_up: boolean;
+  reset_end_up: boolean;
 
 -- sequence arithmetic
 
@@ -169,6 +189,32 @@ begin
   return node[e].link != WAIT_INIT;
 end;
 
+-- The first end of a skewed reset of both holds off until the peer's pre-reset
+-- flits have passed, which at message level is until the peer's reset.
+function held_off(e: EndId): boolean;
+begin
+  return reset_state = SKEWED & reset_end = e;
+end;
+
+-- an end restarted alone whose old window no longer matches its delivery count
+function restarted_alone(e: EndId): boolean;
+begin
+  return reset_state != SETTLED & reset_end = e & (reset_state = SKEWED | peer_up);
+end;
+
+-- After a reset of the end that came up first, the two ends can come up from
+-- different starts, so flits outside the ranges of one start are handled as
+-- the specification says instead of being errors.
+function one_start(): boolean;
+begin
+  return !(reset_state = LONE & !peer_up & reset_end_up);
+end;
+
+function cause_allowed(e: EndId): boolean;
+begin
+  return reset_state = LONE | (reset_state = SKEWED & reset_end != e);
+end;
+
 procedure note_new_holes(e: EndId);
 begin
   if !selective & node[e].go_back_allowed then
@@ -240,13 +286,18 @@ begin
   p := 1 - e;
   released := offset(wrap(ack + 1), seq_of(node[e].oldest));
   if released > node[e].next_unsent - node[e].oldest then
-    error "ack outside the sent window";
+    if one_start() then
+      error "ack outside the sent window";
+    endif;
+    return;
   endif;
 
   for i: Payload do
     if i >= node[e].oldest & i < node[e].oldest + released then
-      assert node[p].delivered > i
-        | (node[p].valid[slot_of(seq_of(i))] & node[p].data[slot_of(seq_of(i))] = i)
+      assert restarted_alone(p) | !one_start()
+        | (node[p].delivered > i & node[p].delivered_life = node[e].life)
+        | (node[p].valid[slot_of(seq_of(i))] & node[p].data[slot_of(seq_of(i))] = i
+           & node[p].data_life[slot_of(seq_of(i))] = node[e].life)
         "flit released before the peer accepted it";
       node[e].queued[i] := false;
     endif;
@@ -284,6 +335,88 @@ begin
   endif;
 end;
 
+-- resets
+
+procedure reset_endpoint(e: EndId);
+begin
+  node[e].link := WAIT_INIT;
+  node[e].init_sent := false;
+  node[e].oldest := 0;
+  node[e].next_unsent := 0;
+  for i: Payload do
+    node[e].queued[i] := false;
+  endfor;
+  node[e].replay_on := false;
+  undefine node[e].replay_start;
+  undefine node[e].replay_next;
+
+  node[e].next_deliver := START_SEQ;
+  node[e].highest := START_SEQ;
+  for j: Slot do
+    node[e].valid[j] := false;
+    node[e].claimed[j] := false;
+    node[e].requested[j] := false;
+    undefine node[e].data[j];
+    undefine node[e].data_life[j];
+  endfor;
+  node[e].ask_high := false;
+  undefine node[e].ask_high_seq;
+  node[e].go_back_pending := false;
+  node[e].go_back_allowed := true;
+  node[e].pend_count := 0;
+  undefine node[e].pend;
+end;
+
+-- Flits in the line toward end e when it is reset are dropped by its hold-off,
+-- and so are those it is still receiving when it holds off for a skewed pair.
+procedure hold_off_line(e: EndId);
+begin
+  for i: LineIndex do
+    if i < line[1 - e].count then
+      undefine line[1 - e].entry[i];
+      line[1 - e].entry[i].bad := false;
+      line[1 - e].entry[i].kind := OLD;
+    endif;
+  endfor;
+  for i: PendIndex do
+    if i < node[e].pend_count then
+      assert !node[e].pend[i].written "held-off end wrote a flit";
+      undefine node[e].pend[i].flit;
+      node[e].pend[i].flit.bad := false;
+      node[e].pend[i].flit.kind := OLD;
+    endif;
+  endfor;
+end;
+
+procedure start_lives();
+begin
+  for e: EndId do
+    node[e].life := 0;
+    node[e].delivered := 0;
+    node[e].delivered_life := 0;
+  endfor;
+  reset_state := SETTLED;
+  undefine reset_end;
+  undefine peer_up;
+  undefine reset_end_up;
+end;
+
+-- Either cause raises the sticky retrain request, and the integrator then
+-- resets both ends, which the model does at once.
+procedure retrain(e: EndId; peer_restart: boolean);
+begin
+  if peer_restart then
+    assert cause_allowed(e) "PEER_RESTART without a reset of one end";
+  else
+    assert cause_allowed(e) "NO_INIT without a reset of one end";
+  endif;
+  for x: EndId do
+    reset_endpoint(x);
+    hold_off_line(x);
+  endfor;
+  start_lives();
+end;
+
 -- decision for a flit whose CRC verdict is known
 
 procedure decide_payload(e: EndId; s: Seq; written: boolean; w: Slot);
@@ -313,7 +446,7 @@ begin
       node[e].highest := wrap(s + 1);
       note_new_holes(e);
     endif;
-  elsif k < RX_FLITS + TX_FLITS then
+  elsif k < RX_FLITS + TX_FLITS | !one_start() then
     overflow(e);
   else
     error "payload sequence outside the reachable range";
@@ -330,9 +463,9 @@ begin
       node[e].highest := s;
       note_new_holes(e);
     endif;
-  elsif k <= RX_FLITS + TX_FLITS then
+  elsif k <= RX_FLITS + TX_FLITS | (!one_start() & k < SEQ_MOD - TX_FLITS) then
     overflow(e);
-  else
+  elsif one_start() then
     error "NOP sequence behind the window";
   endif;
 end;
@@ -369,12 +502,25 @@ begin
       node[e].claimed[p.slot] := false;
       if !node[e].valid[p.slot] then
         undefine node[e].data[p.slot];
+        undefine node[e].data_life[p.slot];
       endif;
     endif;
     -- requests to a peer that sends no payload would all be dropped
     if rx_active(e) & flit_limit(1 - e) > 0 then
       decide_bad(e);
     endif;
+    return;
+  endif;
+
+  if f.kind = OLD then
+    if rx_active(e) then
+      error "flit from before the reset reached an active receiver";
+    endif;
+    return;
+  endif;
+
+  -- still in the hold-off, which lasts past the first INIT sent
+  if !node[e].init_sent | held_off(e) then
     return;
   endif;
 
@@ -385,17 +531,17 @@ begin
       else
         node[e].link := INIT_SEEN;
       endif;
-    elsif f.kind != OLD then
-      error "new traffic before the first good INIT";
+    else
+      retrain(e, false);
     endif;
     return;
   endif;
 
   switch f.kind
-  case OLD:
-    error "flit from before the reset reached an active receiver";
   case INIT:
-    if node[e].link = INIT_SEEN & f.init_seen then
+    if node[e].link = RUNNING & !f.init_seen then
+      retrain(e, true);
+    elsif node[e].link = INIT_SEEN & f.init_seen then
       node[e].link := RUNNING;
     endif;
   case PAYLOAD, NOP:
@@ -440,35 +586,6 @@ begin
   line[e].count := line[e].count + 1;
 end;
 
-procedure reset_endpoint(e: EndId);
-begin
-  node[e].link := WAIT_INIT;
-  node[e].oldest := 0;
-  node[e].next_unsent := 0;
-  for i: Payload do
-    node[e].queued[i] := false;
-  endfor;
-  node[e].replay_on := false;
-  undefine node[e].replay_start;
-  undefine node[e].replay_next;
-
-  node[e].next_deliver := START_SEQ;
-  node[e].highest := START_SEQ;
-  for j: Slot do
-    node[e].valid[j] := false;
-    node[e].claimed[j] := false;
-    node[e].requested[j] := false;
-    undefine node[e].data[j];
-  endfor;
-  node[e].ask_high := false;
-  undefine node[e].ask_high_seq;
-  node[e].go_back_pending := false;
-  node[e].go_back_allowed := true;
-  node[e].pend_count := 0;
-  undefine node[e].pend;
-  node[e].delivered := 0;
-end;
-
 -- reset of both ends with old flits still in the lines
 
 ruleset old_a: 0..OLD_FLITS; old_b: 0..OLD_FLITS; init_a: 0..OLD_INIT_KINDS; init_b: 0..OLD_INIT_KINDS; mode: 0..1 do
@@ -484,6 +601,7 @@ ruleset old_a: 0..OLD_FLITS; old_b: 0..OLD_FLITS; init_a: 0..OLD_INIT_KINDS; ini
         line[e].count := 0;
         undefine line[e].entry;
       endfor;
+      start_lives();
 
       undefine f;
       f.bad := false;
@@ -521,6 +639,7 @@ ruleset e: EndId do
     f.kind := INIT;
     f.init_seen := node[e].link = INIT_SEEN;
     push_flit(e, f);
+    node[e].init_sent := true;
   end;
 
   rule "send selective replay"
@@ -539,6 +658,7 @@ ruleset e: EndId do
       if !done & node[e].queued[i] then
         f.seq := seq_of(i);
         f.data := i;
+        f.life := node[e].life;
         node[e].queued[i] := false;
         done := true;
       endif;
@@ -560,6 +680,7 @@ ruleset e: EndId do
     f.kind := PAYLOAD;
     f.seq := seq_of(node[e].replay_next);
     f.data := node[e].replay_next;
+    f.life := node[e].life;
     node[e].replay_next := node[e].replay_next + 1;
     if node[e].replay_next = node[e].next_unsent then
       node[e].replay_on := false;
@@ -588,6 +709,7 @@ ruleset e: EndId do
       if choice = SEND_NEW then
         f.kind := PAYLOAD;
         f.data := node[e].next_unsent;
+        f.life := node[e].life;
         node[e].next_unsent := node[e].next_unsent + 1;
       else
         f.kind := NOP;
@@ -670,8 +792,10 @@ ruleset e: EndId do
         node[e].claimed[p.slot] := true;
         if f.bad then
           node[e].data[p.slot] := CORRUPT_DATA;
+          undefine node[e].data_life[p.slot];
         else
           node[e].data[p.slot] := f.data;
+          node[e].data_life[p.slot] := f.life;
         endif;
       endif;
 
@@ -706,11 +830,55 @@ ruleset e: EndId do
     w := slot_of(node[e].next_deliver);
     assert node[e].delivered < flit_limit(1 - e) & node[e].data[w] = node[e].delivered
       "protocol layer got a flit out of order or twice";
+    assert node[e].data_life[w] = node[e].delivered_life | node[e].delivered = 0
+      "protocol layer got flits from two lives of the peer";
     node[e].delivered := node[e].delivered + 1;
+    node[e].delivered_life := node[e].data_life[w];
     node[e].valid[w] := false;
     node[e].requested[w] := false;
     undefine node[e].data[w];
+    undefine node[e].data_life[w];
     node[e].next_deliver := wrap(node[e].next_deliver + 1);
+  end;
+
+  -- resets after the start
+
+  -- Resetting the end that came up first while its peer is not yet up has a
+  -- known counterexample, so it has its own switch.
+  rule "reset of one end alone"
+    LONE_RESETS & reset_state = SETTLED
+    & (LONE_RESET_OF_FIRST_UP | node[e].link != RUNNING | node[1 - e].link = RUNNING)
+  ==>
+  begin
+    reset_state := LONE;
+    reset_end := e;
+    peer_up := node[1 - e].link = RUNNING;
+    reset_end_up := node[e].link = RUNNING;
+    reset_endpoint(e);
+    hold_off_line(e);
+    if flit_limit(e) > 0 then
+      node[e].life := 1 - node[e].life;
+    endif;
+  end;
+
+  rule "first end of a skewed reset of both"
+    SKEWED_RESETS & reset_state = SETTLED
+  ==>
+  begin
+    reset_state := SKEWED;
+    reset_end := e;
+    reset_endpoint(e);
+    hold_off_line(e);
+  end;
+
+  rule "second end of a skewed reset of both"
+    reset_state = SKEWED & reset_end != e
+  ==>
+  begin
+    reset_endpoint(e);
+    hold_off_line(0);
+    hold_off_line(1);
+    start_lives();
   end;
 
   -- line errors
@@ -734,6 +902,7 @@ ruleset e: EndId do
       node[e].pend[i].flit.bad := true;
       if node[e].pend[i].written then
         node[e].data[node[e].pend[i].slot] := CORRUPT_DATA;
+        undefine node[e].data_life[node[e].pend[i].slot];
       endif;
     end;
   end;
@@ -770,10 +939,17 @@ invariant "requested only for holes and the highest"
 
 invariant "receive pointer follows delivery"
   forall e: EndId do
-    node[e].next_deliver = seq_of(node[e].delivered)
+    restarted_alone(e) | node[e].next_deliver = seq_of(node[e].delivered)
   endforall;
+
+invariant "an end reset alone stays down"
+  reset_state = LONE & peer_up -> node[reset_end].link = WAIT_INIT;
+
+liveness "every reset of one end alone detected"
+  !CHECK_DETECTION | !(reset_state = LONE & peer_up);
 
 liveness "every flit delivered and released"
   !CHECK_PROGRESS | forall e: EndId do
     node[1 - e].delivered = flit_limit(e) & node[e].oldest = flit_limit(e)
+    & node[1 - e].delivered_life = node[e].life
   endforall;

@@ -9,7 +9,8 @@ RUMUR_FLAGS := --pack-state off --deadlock-detection stuttering
 
 # Each run is one model with some of its constants changed. The sizes are
 # explained in dv/link/protocol/README.rst.
-MODEL_RUNS := msg-small-sel msg-small-gbn msg-tx4-rx2 msg-tx4-rx4 msg-progress pipe-beats2 pipe-beats3
+MODEL_RUNS := msg-small-sel msg-small-gbn msg-tx4-rx2 msg-tx4-rx4 msg-progress msg-lone-sel msg-lone-gbn \
+  msg-lone-detect pipe-beats2 pipe-beats3
 
 MODEL_SMALL := FLIT_COUNT=3 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_DEPTH=1 OLD_FLITS=1 RX_PENDING=2 \
   CHECK_PROGRESS=false
@@ -31,6 +32,20 @@ model_set.msg-tx4-rx4 := FLIT_COUNT=3 TX_FLITS=4 RX_FLITS=4 START_SEQ=14 LINE_DE
 model_file.msg-progress := link_msg
 model_set.msg-progress := FLIT_COUNT=3 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_DEPTH=1 OLD_FLITS=1 \
   RX_PENDING=1 STRAY_CLAIMS=false CHECK_PROGRESS=true
+
+MODEL_LONE := FLIT_COUNT=3 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_DEPTH=1 OLD_FLITS=1 RX_PENDING=1 \
+  STRAY_CLAIMS=false CHECK_PROGRESS=false LONE_RESETS=true SKEWED_RESETS=true
+
+model_file.msg-lone-sel := link_msg
+model_set.msg-lone-sel := $(MODEL_LONE) REPLAY_MODES=1
+
+model_file.msg-lone-gbn := link_msg
+model_set.msg-lone-gbn := $(MODEL_LONE) REPLAY_MODES=0
+
+model_file.msg-lone-detect := link_msg
+model_set.msg-lone-detect := FLIT_COUNT=2 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_DEPTH=1 OLD_FLITS=1 \
+  RX_PENDING=1 STRAY_CLAIMS=false CHECK_PROGRESS=false LONE_RESETS=true SKEWED_RESETS=true \
+  CHECK_DETECTION=true
 
 model_file.pipe-beats2 := link_rx_pipe
 model_set.pipe-beats2 := FLIT_BEATS=2
