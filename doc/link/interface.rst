@@ -187,8 +187,10 @@ After reset the transmit half sends INIT flits in every slot, with
 receive half ignores every flit whose last beat arrives within
 ``INIT_HOLDOFF`` cycles of the end of reset (in cycles 0 to
 ``INIT_HOLDOFF - 1``, where cycle 0 is the first with ``rst_n`` high), and
-after that every flit until its first good INIT. It counts the ignored ones, good or bad (RX_IGNORED or
-RX_BAD). The hold-off must be at least the line's one-way delay. Without it,
+after that every flit until its first good INIT. It counts the ignored ones,
+good or bad (RX_IGNORED or RX_BAD). The hold-off must be at least the line's
+one-way delay, and at least the round trip for the reset of one end alone
+described below. Without it,
 an INIT from the previous start that is still in the line would be taken as
 the peer's first INIT, and the old payload flits behind it would be
 delivered. The protocol model found the other outcome of such an INIT: an
@@ -240,6 +242,21 @@ the hold-off and set NO_INIT. An end that receives the peer's INIT while it
 is still up, before its own reset, may set PEER_RESTART, which its own reset
 then clears. From the end of the later reset, neither end raises
 ``retrain_req``.
+
+A reset of one end alone during link start needs more. Say A is up and B,
+which has received A's INIT, is not, when A alone is reset. B still sends
+INITs with ``init_seen`` set, and takes A's new INITs without the bit as
+normal at a start. If the hold-off ended before those INITs of B stopped
+arriving, A could come up on one, while B came up on a payload flit that A
+sent before its reset. Both ends would then number from 0 in different
+starts, and A's first new flit would be discarded as a duplicate. The
+protocol model found this case. B sends INITs only until a flit from A
+brings it up, and every flit A sent before its reset reaches B within the
+one-way delay, so the INITs in question reach A within a round trip of its
+reset. The hold-off must therefore cover the round trip plus the reset
+skew, which the reset value of 1,024 cycles does for the 400-cycle round
+trip of the plan. A then drops them, takes B's first payload flit or NOP
+after the hold-off and sets NO_INIT.
 
 Transmit
 --------
@@ -542,7 +559,8 @@ Offset  Name             Access Contents
 0x014   REPLAY_LIMIT     RW     [7:0] expiries, reset 8
 0x018   REQ_TIMEOUT      RW     [15:0] cycles, reset 512
 0x01C   INIT_HOLDOFF     RW     [15:0] cycles after reset in which every
-                                received flit is ignored, reset 1024
+                                received flit is ignored, reset 1024; must
+                                cover the round trip plus the reset skew
 0x040   TX_PAYLOAD       RO     payload flits sent for the first time
 0x048   TX_NOPS          RO     NOP and INIT flits sent
 0x050   TX_REPLAYS       RO     payload flits sent again
