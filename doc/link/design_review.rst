@@ -6,7 +6,8 @@ had only the requirements and the plan, and the specification written from
 it was reviewed again, before the receive-order and scheduler RTL, by a
 second reviewer who had no part in either. Both worked their cases by hand.
 The protocol models then checked the replay rules (see the verification
-page), and their one finding is the last table.
+page), and their one finding is the third table. A review of the RTL and its
+tests found two more faults in the plan, which are the last table.
 Each row below is a fault shown with a concrete case, the fix taken, and the
 test or run that covers it. Test names are those of the regression list
 (``make test-NAME``).
@@ -126,9 +127,10 @@ Specification review
      - minor
      - One end is reset alone while the other has nothing outstanding. Its
        replay timer never runs, so ``retrain_req`` is never raised.
-     - The specification now says that such an end only counts the INITs in
-       RX_IGNORED.
-     - ``link_reset_one`` and ``link_house_reset_one`` (INITs counted, retrain with flits outstanding)
+     - The specification first said that such an end only counts the INITs
+       in RX_IGNORED. The code review found the hang behind that (L9), and
+       the end now raises retrain at once.
+     - ``link_reset_one`` (retrain with flits outstanding), ``link_house_reset_one`` and the tests of L9
    * - R4
      - minor
      - Whether each bad flit makes the request for H due again, and when the
@@ -186,3 +188,38 @@ Protocol models
        until retrain.
      - The same as R1: the receive hold-off after reset.
      - ``link_murphi_old_init``, ``link_init_full_line``
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 26 20
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - L9
+     - serious
+     - B is reset alone while A has nothing outstanding. B sends INITs with
+       ``init_seen`` clear, which A, being up, ignores. A sends NOPs, which B
+       ignores while it waits for an INIT. Neither end comes up, A's replay
+       timer never runs, and neither raises retrain, so the link hangs.
+     - An end that is up and gets a good INIT with ``init_seen`` clear, or an
+       end past its hold-off that has not seen an INIT and gets a good
+       payload flit or NOP, raises retrain at once, with its own cause bit
+       (PEER_RESTART, NO_INIT) and counter. The hold-off must cover the
+       one-way delay plus the skew between the two resets.
+     - ``link_restart_a_traffic``, ``link_restart_b_traffic``, ``link_restart_a_idle``, ``link_restart_b_idle``, ``link_restart_a_full``, ``link_restart_b_full``, ``link_restart_skewed`` and each at the formal size (``_formal``), ``link_house_reset_one``, the order and register unit tests, and the message model's runs msg-lone-sel, msg-lone-gbn and msg-lone-detect (``make model``)
+   * - L10
+     - minor
+     - With a NOP in every idle slot there is never an idle line, so the
+       4-cycle transmit latency target had no point of measurement. A flit
+       that completes while a NOP is under way waits up to
+       ``FLIT_BEATS - 1`` cycles more.
+     - The target is measured at the best phase against the NOP slots, a
+       slot boundary with nothing under way, and the wait behind a NOP is
+       reported beside it.
+     - ``link_latency`` (every phase measured at both ends)

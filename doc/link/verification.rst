@@ -85,7 +85,8 @@ Test               What it checks
 ================== ==========================================================
 link_crc           the CRC matrix at both sizes and both data widths against
                    vectors from the Python ``crc`` package, which is first
-                   checked against the CRC-64/WE check value and the
+                   checked against the CRC-64/WE check value, the CRC-8
+                   check value (also from a bit-serial loop) and the
                    specification's two example flits
 link_rx_check      every gate request, row write, result and stray event,
                    cycle by cycle, under bit flips, poison, cut flits, stray
@@ -93,16 +94,22 @@ link_rx_check      every gate request, row write, result and stray event,
                    package (``_formal`` at the formal size)
 link_rx_order      every delivery, ack, request and event against a window
                    model, with a model of the check unit in front and a peer
-                   that answers the unit's requests (``_small`` at the
-                   formal size, ``_long`` for 100,000 cycles)
+                   that answers the unit's requests, the hold-off boundary
+                   and both retrain causes of a reset of one end alone
+                   (``_small`` at the formal size, ``_long`` for 100,000
+                   cycles)
 link_tx_buf        every read beat against what was written, the ready rule
-                   cycle by cycle, acks in and out of the window, holds on
-                   released flits (``_small`` at the formal size)
+                   and the last-beat strobe cycle by cycle, acks in and out
+                   of the window, holds on released flits (``_small`` at the
+                   formal size)
 link_tx_sched      every line beat against a slot-level model of the rules,
-                   with a CRC checked first against package vectors
-                   (``_formal`` at the formal size)
+                   with a CRC checked first against package vectors, and the
+                   best and worst transmit latency (``_formal`` at the
+                   formal size)
 link_regs          every register, access rule, counter capture, CLEAR and
-                   reset, with counters preloaded near a carry and the wrap
+                   reset, with counters preloaded near a carry and the wrap,
+                   and the two retrain cause bits (set, write one to clear,
+                   a cause in the cycle of the clear)
 ================== ==========================================================
 
 Top-level testbench
@@ -123,7 +130,8 @@ counter timing rule. Where the pipeline timing leaves a gate decision open
 (a window that moves while the flit arrives), the model follows both
 outcomes and checks the counters within the range they allow. The CRC
 function of the model is checked first, in every test, against package
-vectors made at test time. The same environment builds at the formal size
+vectors made at test time. One script (``dv/link/scripts/gen_crc_vectors.py``)
+makes the vectors of every link test that needs them. The same environment builds at the formal size
 with ``+define+LINK_FORMAL_SIZE``.
 
 The tests (``+TEST=`` names, regression names with ``link_`` in front):
@@ -148,11 +156,22 @@ link start         ``init_full_line`` (old flits, an old INIT among them, in
                    both lines at reset), ``init_lost_a``, ``init_lost_b``,
                    ``init_lost_both``, ``init_seen_lost_a``,
                    ``init_seen_lost_b``, ``reset_one``
+one-end reset      ``restart_a_traffic``, ``restart_b_traffic`` (one end
+                   reset alone in traffic), ``restart_a_idle``,
+                   ``restart_b_idle`` (nothing outstanding),
+                   ``restart_a_full``, ``restart_b_full`` (the other end's
+                   replay buffer full), ``restart_skewed`` (both reset,
+                   skewed by less than the hold-off margin, must not raise
+                   retrain), each also at the formal size (``_formal``).
+                   Each checks the cycle retrain rises at both ends against
+                   the specification's bounds, the cause bits and counters,
+                   and that both ends come up after a reset of both
 review             ``review_l1``, ``review_l1_first``, ``review_l2``,
                    ``review_l3``, ``review_l4``
 protocol models    ``murphi_cut_claim``, ``murphi_unwritten_good``,
                    ``murphi_old_init`` (formal size, beat by beat)
-measurements       ``back_to_back``, ``latency``, ``rtt400``,
+measurements       ``back_to_back``, ``latency`` (every phase of a flit's
+                   last beat against the NOP slots, at both ends), ``rtt400``,
                    ``goodput_1e3``, ``goodput_1e2``, ``burst_resume``
 housekeeping       ``house_regs``, ``house_first_access`` (an access in the
                    first cycle after reset), ``house_clear``,
