@@ -71,6 +71,10 @@ ack that ignores holes             ``link_review_l1``, and the ack check of
 receiver active before the INIT    ``link_init_full_line``
 no clamp of H                      ``link_review_l4``
 both timers removed                ``link_err_expiry``, ``link_burst_resume``
+reset of the end that came up      ``link_murphi_lone_start`` (A's new
+first, during link start           INITs arrive bad at B),
+                                   ``link_murphi_lone_start_init`` (they
+                                   arrive good), each also ``_formal``
 ================================== ==========================================
 
 Unit tests
@@ -169,7 +173,16 @@ one-end reset      ``restart_a_traffic``, ``restart_b_traffic`` (one end
 review             ``review_l1``, ``review_l1_first``, ``review_l2``,
                    ``review_l3``, ``review_l4``
 protocol models    ``murphi_cut_claim``, ``murphi_unwritten_good``,
-                   ``murphi_old_init`` (formal size, beat by beat)
+                   ``murphi_old_init``, ``murphi_ack_hole``,
+                   ``murphi_lost_request`` (formal size, beat by beat),
+                   ``murphi_lone_start``, ``murphi_lone_start_init``
+                   (both sizes, a round trip of about 400 cycles under
+                   the reset hold-off). A comes up first and is reset
+                   alone with its flit 0 in the line to B. B comes up on
+                   that flit and delivers it once, A drops B's last INITs
+                   and raises NO_INIT within the detection bound, and B
+                   raises PEER_RESTART only where A's new INITs reach it.
+                   A's new flits stay at A until both ends are reset
 measurements       ``back_to_back``, ``latency`` (every phase of a flit's
                    last beat against the NOP slots, at both ends), ``rtt400``,
                    ``goodput_1e3``, ``goodput_1e2``, ``burst_resume``

@@ -303,9 +303,269 @@ package acf_link_tests_restart_pkg;
     endtask
   endclass
 
+  //--------------------------------------------------------------------
+  // Reset of the end that came up first, during link start (the message
+  // model's counterexample). A comes up while B, holding A's INIT, waits
+  // for one with init_seen, and A is reset alone with its flit 0 in the
+  // line to B. B comes up on that old flit, and A must drop B's last
+  // INITs in its hold-off and raise NO_INIT on B's first NOP after it.
+  //--------------------------------------------------------------------
+
+  // Line from A to B. Before A's reset, A's INITs with init_seen are
+  // poisoned, so B is not up when A is. After it, with `poison_after`
+  // set, every INIT from A is poisoned, which is every flit A sends until
+  // it is up. Should A come up, its new flits reach B clean.
+  class acf_link_lone_start_a_hook extends acf_link_fault_hook;
+    bit poison_after;
+    bit after_reset;
+    bit pass_all;
+    longint flit0_at;
+    longint first_traffic_at;
+    link_header_t first_traffic;
+    int poisoned_before;
+    int poisoned_after;
+
+    function new(bit poison_after);
+      this.poison_after = poison_after;
+      after_reset = 0;
+      pass_all = 0;
+      flit0_at = -1;
+      first_traffic_at = -1;
+      poisoned_before = 0;
+      poisoned_after = 0;
+    endfunction
+
+    virtual function int fate(longint cycle, ref flit_t f, input link_header_t hdr, input int copy,
+                              ref int gap);
+      if (pass_all) return FAULT_NONE;
+      if (after_reset) begin
+        if (!poison_after || hdr.kind != TYPE_INIT) return FAULT_NONE;
+        poisoned_after++;
+        return FAULT_POISON;
+      end
+      if (hdr.kind == TYPE_INIT && hdr.init_seen) begin
+        poisoned_before++;
+        return FAULT_POISON;
+      end
+      if (hdr.kind != TYPE_INIT && first_traffic_at < 0) begin
+        first_traffic_at = cycle;
+        first_traffic = hdr;
+      end
+      if (hdr.kind == TYPE_PAYLOAD && hdr.seq == 0 && copy == 0 && flit0_at < 0) flit0_at = cycle;
+      return FAULT_NONE;
+    endfunction
+  endclass
+
+  // Line from B to A, recorded from A's reset on
+  typedef struct {
+    longint cycle;
+    link_header_t hdr;
+  } sent_flit_t;
+
+  class acf_link_lone_start_b_hook extends acf_link_fault_hook;
+    bit recording;
+    sent_flit_t sent[$];
+
+    virtual function int fate(longint cycle, ref flit_t f, input link_header_t hdr, input int copy,
+                              ref int gap);
+      sent_flit_t s;
+      if (recording && sent.size() < 4096) begin
+        s.cycle = cycle;
+        s.hdr   = hdr;
+        sent.push_back(s);
+      end
+      return FAULT_NONE;
+    endfunction
+  endclass
+
+  class test_murphi_lone_start extends acf_link_restart_test;
+    bit init_reaches_b;
+    acf_link_lone_start_a_hook to_b;
+    acf_link_lone_start_b_hook to_a;
+    longint b_up_at;
+
+    function new(acf_link_env env, string name, bit init_reaches_b);
+      super.new(env, name);
+      this.init_reaches_b = init_reaches_b;
+      to_b = new(!init_reaches_b);
+      to_a = new();
+      to_a.recording = 0;
+      env.channel[END_A].hook = to_b;
+      env.channel[END_B].hook = to_a;
+      b_up_at = -1;
+    endfunction
+
+    task watch_b_up();
+      forever begin
+        @(posedge env.vif[END_B].clk);
+        if (b_up_at < 0 && env.vif[END_B].link_up === 1'b1) b_up_at = env.cycle;
+      end
+    endtask
+
+    virtual task run();
+      int d_ab, d_ba, holdoff, hold, waited, late_inits;
+      longint reset_end, flit0_arrival, last_init_age, first_after, rise_a, rise_b;
+      longint delivered_before;
+      link_header_t first_after_hdr;
+
+      env.set_round_trip(400);
+      d_ab = env.channel[END_A].delay + 1;
+      d_ba = env.channel[END_B].delay + 1;
+      if (!$value$plusargs("INIT_HOLDOFF=%d", holdoff)) holdoff = INIT_HOLDOFF_RESET;
+      $display("%s: line delay A to B %0d, B to A %0d, round trip about %0d, INIT_HOLDOFF %0d",
+               name, d_ab, d_ba, d_ab + d_ba + 2 * FLIT_BEATS + 12, holdoff);
+      expect_true(d_ab + d_ba + 4 * FLIT_BEATS + 40 < holdoff,
+                  "the hold-off does not cover the round trip");
+
+      // Link start with B held back
+      send_from_a(1);
+      waited = 0;
+      while (waited < 20_000 && to_b.flit0_at < 0) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      expect_true(to_b.flit0_at >= 0, "A never sent flit 0");
+      if (to_b.flit0_at < 0) return;
+
+      // Reset A alone in the cycle after flit 0 left, before the next
+      // flit's beat 0 can be taken
+      hold = env.rng.range(1, 8);
+      expect_true(env.vif[END_A].link_up === 1'b1 && env.vif[END_B].link_up !== 1'b1, $sformatf(
+                  "link_up A %b B %b when A was reset, expected A up and B not",
+                  env.vif[END_A].link_up,
+                  env.vif[END_B].link_up
+                  ));
+      to_b.after_reset = 1;
+      to_a.recording = 1;
+      env.vif[END_A].rst_n = 0;
+      env.apb[END_A].release_bus();
+      fork
+        watch_b_up();
+      join_none
+      repeat (hold) env.wait_cycles(1);
+      env.vif[END_A].rst_n = 1;
+      holdoff_after_reset(1, 0);
+
+      // New flits at A, which must not reach B before both ends are reset
+      env.wait_cycles(4);
+      send_from_a(3);
+
+      if (init_reaches_b) wait_retrain(END_B, d_ab + FLIT_BEATS + 100);
+      wait_retrain(END_A, holdoff + FLIT_BEATS + 200);
+      env.wait_cycles(PROCESS_LAG + 8);
+
+      // Arrivals, in the checker's cycles
+      reset_end = env.check[END_A].rx.reset_end;
+      flit0_arrival = to_b.flit0_at + d_ab;
+      late_inits = 0;
+      last_init_age = -1;
+      first_after = -1;
+      foreach (to_a.sent[i]) begin
+        longint age;
+        age = to_a.sent[i].cycle + d_ba - reset_end;
+        if (age < 0) continue;
+        if (age < holdoff) begin
+          if (to_a.sent[i].hdr.kind == TYPE_INIT && to_a.sent[i].hdr.init_seen) begin
+            late_inits++;
+            last_init_age = age;
+          end
+        end else if (first_after < 0) begin
+          first_after = age;
+          first_after_hdr = to_a.sent[i].hdr;
+        end
+      end
+      rise_a = rise_after(END_A, reset_end);
+      rise_b = rise_after(END_B, reset_end);
+      $display("%s: A came up and sent flit 0 at %0d, A reset %0d cycles, rst_n high at %0d", name,
+               to_b.flit0_at, hold, reset_end);
+      $display("%s: flit 0 reached B at %0d, B link_up at %0d", name, flit0_arrival, b_up_at);
+      $display("%s: %0d INITs with init_seen from B reached A after its reset, the last at %0d",
+               name, late_inits, last_init_age);
+      $display("%s: first flit from B after the hold-off at %0d (%s), A retrain_req at %0d", name,
+               first_after, (first_after >= 0) ? header_str(first_after_hdr) : "none", rise_a);
+      if (init_reaches_b)
+        $display(
+            "%s: B retrain_req %0d cycles after A's reset (bound %0d)",
+            name,
+            rise_b,
+            d_ab + FLIT_BEATS + 14
+        );
+      else $display("%s: %0d INITs from A poisoned after its reset", name, to_b.poisoned_after);
+
+      // The case the model found
+      expect_true(to_b.poisoned_before > 0, "no INIT with init_seen from A was held back");
+      expect_true(to_b.first_traffic_at == to_b.flit0_at && to_b.first_traffic.kind == TYPE_PAYLOAD,
+                  "A's first flit after coming up was not payload flit 0");
+      expect_true(late_inits > 0, "no INIT with init_seen from B reached A after its reset");
+      expect_true(last_init_age < holdoff, "an INIT from B arrived after A's hold-off");
+      expect_true(b_up_at >= flit0_arrival && b_up_at <= flit0_arrival + HEADER_AGE, $sformatf(
+                  "B link_up at %0d, flit 0 reached it at %0d", b_up_at, flit0_arrival));
+
+      // A: dropped B's INITs, NO_INIT on B's first NOP after the hold-off
+      expect_true(first_after >= 0 && first_after_hdr.kind != TYPE_INIT,
+                  "B's first flit after A's hold-off is not a payload flit or NOP");
+      expect_true(rise_a >= holdoff && rise_a <= holdoff + FLIT_BEATS + 7, $sformatf(
+                  "A retrain_req %0d cycles after its reset, expected %0d to %0d",
+                  rise_a,
+                  holdoff,
+                  holdoff + FLIT_BEATS + 7
+                  ));
+      read_status_port(END_A, STATUS_NO_INIT, "at A after its reset");
+      read_nonzero(END_A, NO_INIT, "at A after its reset");
+      read_zero(END_A, PEER_RESTARTS, "at A after its reset");
+      read_zero(END_A, RX_DELIVERED, "at A after its reset");
+      expect_true(env.vif[END_A].link_up === 1'b0, "A came up after its reset");
+
+      // B: up on the old flit 0, and PEER_RESTART only when A's INITs reach it
+      if (init_reaches_b) begin
+        expect_true(
+            rise_b >= 0 && rise_b <= d_ab + FLIT_BEATS + 14, $sformatf(
+            "B retrain_req %0d cycles after A's reset, bound %0d", rise_b, d_ab + FLIT_BEATS + 14));
+        read_status_port(END_B, STATUS_LINK_UP | STATUS_PEER_RESTART, "at B");
+        read_nonzero(END_B, PEER_RESTARTS, "at B");
+      end else begin
+        expect_true(env.check[END_B].retrain_rose_at < 0, "B raised retrain_req");
+        read_status_port(END_B, STATUS_LINK_UP, "at B");
+        read_zero(END_B, PEER_RESTARTS, "at B");
+        read_nonzero(END_B, RX_BAD, "at B");
+      end
+      read_zero(END_B, NO_INIT, "at B");
+      env.read_all_counters(END_A);
+      env.read_all_counters(END_B);
+
+      // Only the old flit 0 reached B's protocol layer. The new flits wait
+      // at A, which is not up, and are lost at the reset of both ends.
+      delivered_before = env.stream[END_A].delivered;
+      env.wait_cycles(2 * (d_ab + d_ba) + PROCESS_LAG);
+      expect_true(
+          env.stream[END_A].delivered == 1 && delivered_before == 1, $sformatf(
+          "B delivered %0d flits from A, expected the old flit 0 alone", env.stream[END_A].delivered
+          ));
+      expect_true(env.stream[END_A].offered == 4, $sformatf(
+                  "A took %0d flits, expected 4", env.stream[END_A].offered));
+      expect_true(env.vif[END_A].retrain_req === 1'b1 && env.vif[END_A].link_up === 1'b0,
+                  "A no longer waiting with retrain_req high");
+
+      to_b.pass_all = 1;
+      both_restart((FLIT_BEATS > 2) ? 200 : 100);
+      print_figures();
+    endtask
+
+    // Cycles from a reset to the first rise of retrain_req, -1 for none
+    function longint rise_after(int e, longint reset_end);
+      if (env.check[e].retrain_rose_at < 0) return -1;
+      return env.check[e].retrain_rose_at - reset_end;
+    endfunction
+
+    function void send_from_a(int flits);
+      env.traffic[END_A].start(TRAFFIC_SATURATED, flits);
+    endfunction
+  endclass
+
   function automatic acf_link_test create_restart_test(string name, acf_link_env env);
-    test_restart_alone  alone;
+    test_restart_alone alone;
     test_restart_skewed skewed;
+    test_murphi_lone_start lone_start;
     case (name)
       "restart_a_traffic": alone = new(env, name, END_A, BEFORE_TRAFFIC);
       "restart_b_traffic": alone = new(env, name, END_B, BEFORE_TRAFFIC);
@@ -316,6 +576,10 @@ package acf_link_tests_restart_pkg;
       "restart_skewed": begin
         skewed = new(env);
         return skewed;
+      end
+      "murphi_lone_start", "murphi_lone_start_init": begin
+        lone_start = new(env, name, name == "murphi_lone_start_init");
+        return lone_start;
       end
       default: return null;
     endcase
