@@ -292,21 +292,24 @@ COV_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-line --cov
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
   --output-split 20000 --output-split-cfuncs 2000
 COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv dv/*/*/*.sv \
-  dv/*/*.svh dv/*/*.f dv/*/*/*.f dv/models/*.v)
+  dv/*/*/*/*.sv dv/*/*.svh dv/*/*/*.svh dv/*/*.f dv/*/*/*.f dv/*/*/*/*.f dv/models/*.v)
 
 # Tests of these file lists run in the simulator only: the reduced and
 # FCR = 1 builds of the top level, each of which would add a model of about
 # 150 MB of C++, the reference model, which holds no RTL, and the reset tests,
-# which looks for X that a two-state model never shows. The unit tests of
-# the reduced and FCR = 1 builds run here.
+# which look for X that a two-state model never shows. The unit tests of
+# the reduced and FCR = 1 builds run here. The link layer's loopback
+# through two codecs stays in the simulator too. Its model holds both codecs
+# and takes about as long to build as the rest of the link's models together,
+# each run takes three to four times as long as in the simulator, and the
+# link's own tests already reach every line and arm of the link that it does.
 COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f dv/gate/reset_x.f \
-  dv/gate/link_reset_x.f
+  dv/gate/link_reset_x.f dv/link/loopback/files.f
 # The three longest top-level tests run in the simulator too, where they take
 # a quarter to a third of the time, and the other tests reach what they cover.
 COV_SKIP_TESTS := top_uc1_random top_uc2_rate top_uc5_encoder
-# The link layer's tests run in the simulator until its coverage joins CI.
 COV_TESTS = $(filter-out $(COV_SKIP_TESTS),$(foreach test,$(TESTS),$(if $(filter \
-  $(COV_SKIP_LISTS) dv/link/%,$(test_list.$(test))),,$(test))))
+  $(COV_SKIP_LISTS),$(test_list.$(test))),,$(test))))
 
 # A model is named after its file list, top and +define+ words, which go to
 # the compiler here.
@@ -366,9 +369,18 @@ coverage-runs:
 	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) --output-sync=target \
 	  $(COV_MODELS:%=$(COV_DIR)/%/Vsim) $(COV_RESULTS)
 
+# The link layer is reported and checked as a block of its own, and the
+# data of its tests count for it alone, so the codec's figures do not depend
+# on them. A test that fails writes no data, and a known failure adds its
+# data only when it ran to the end.
+COV_LINK := link=rtl/link/+rtl/include/acf_link_,dv/link
+cov_data = $(if $(filter dv/link/%,$(test_list.$(1))),link=)$(COV_DIR)/run/$(1).dat
+COV_DATA = $(foreach test,$(COV_TESTS),$(if $(filter known_fail,$(test_flag.$(test))),$(if \
+  $(wildcard $(COV_DIR)/run/$(test).dat),$(call cov_data,$(test))),$(call cov_data,$(test))))
+
 coverage-report:
 	@$(PYTHON) dv/scripts/coverage_report.py --out $(COV_DIR)/report \
-	  --exclude $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) $(COV_RESULTS:.result=.dat)
+	  --exclude $(COV_EXCLUDE) --threshold $(COV_THRESHOLD) --block $(COV_LINK) $(COV_DATA)
 
 coverage: coverage-runs
 	@status=0; \

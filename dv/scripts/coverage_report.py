@@ -64,9 +64,9 @@ def read_exclusions(path):
                 reason = []
                 continue
             words = text.split(None, 2)
-            if len(words) != 3 or words[0] not in ("function", "line", "else"):
-                sys.exit(f"{path}:{number}: expected 'function FILE NAME', 'line FILE TEXT' "
-                         "or 'else FILE TEXT'")
+            if len(words) != 3 or words[0] not in ("function", "line", "else", "cover"):
+                sys.exit(f"{path}:{number}: expected 'function FILE NAME', 'line FILE TEXT', "
+                         "'else FILE TEXT' or 'cover FILE NAME'")
             if not " ".join(reason):
                 sys.exit(f"{path}:{number}: exclusion without a reason")
             entries.append({"kind": words[0], "file": words[1], "what": words[2],
@@ -82,6 +82,12 @@ def resolve_exclusions(entries):
             with open(os.path.join(REPO, name), encoding="utf-8") as handle:
                 text = handle.read().splitlines()
         except OSError:
+            continue
+        if entry["kind"] == "cover":
+            # A label on a line of its own names the property on the next line
+            for number, line in enumerate(text, 1):
+                if re.match(r"^\s*" + re.escape(entry["what"]) + r"\s*:", line):
+                    entry["lines"] |= {number, number + 1}
             continue
         if entry["kind"] in ("line", "else"):
             entry["lines"] = {n for n, line in enumerate(text, 1)
@@ -102,19 +108,41 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def parse_block(text):
+    name, _, folders = text.partition("=")
+    parts = folders.split(",")
+    if not name or len(parts) != 2 or not all(parts):
+        raise argparse.ArgumentTypeError(f"expected NAME=RTL[+RTL...],TESTBENCH, not {text}")
+    return name, tuple(parts[0].split("+")), parts[1].rstrip("/") + "/"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("dat", nargs="+", help="coverage data files")
+    parser.add_argument("dat", nargs="+",
+                        help="coverage data files; NAME=FILE counts FILE for block NAME only")
     parser.add_argument("--base", default=".", help="folder the simulator was built from")
     parser.add_argument("--out", required=True, help="folder for the merged data and listings")
     parser.add_argument("--rtl", default="rtl", help="RTL folder, relative to the repository")
+    parser.add_argument("--block", type=parse_block, action="append", default=[],
+                        help="NAME=RTL[+RTL...],TESTBENCH: RTL files whose paths start with "
+                        "one of the RTL prefixes, and the cover points of the testbench "
+                        "folder, reported and checked apart from the rest")
     parser.add_argument("--exclude", help="exclusion file")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
 
+    blocks = {name: (rtl, bench) for name, rtl, bench in args.block}
+    sources = []
+    for dat in args.dat:
+        name, sep, path = dat.partition("=")
+        if sep and name in blocks:
+            sources.append((name, path))
+        else:
+            sources.append((None, dat))
+
     os.makedirs(args.out, exist_ok=True)
-    missing = [dat for dat in args.dat if not os.path.isfile(dat)]
+    missing = [path for _, path in sources if not os.path.isfile(path)]
     for dat in missing:
         print(f"coverage: no data file {dat}")
     if missing:
@@ -122,23 +150,36 @@ def main():
 
     # Merge with the simulator's own tool, for annotated sources
     merged = os.path.join(args.out, "merged.dat")
-    subprocess.run([args.verilator_coverage, "--write", merged] + args.dat, check=True)
+    subprocess.run([args.verilator_coverage, "--write", merged] + [path for _, path in sources],
+                   check=True)
     subprocess.run([args.verilator_coverage, "--annotate", os.path.join(args.out, "annotated"),
                     "--annotate-min", "1", merged], check=True, stdout=subprocess.DEVNULL)
 
+    def block_of(path, folder):
+        for name, (rtl, bench) in blocks.items():
+            if path.startswith(rtl if folder == "rtl" else bench):
+                return name
+        return None
+
     # Points of every build and test, keyed without the instance path so
-    # that unit and top-level runs of the same source line add up.
+    # that unit and top-level runs of the same source line add up. A file
+    # given for one block adds to that block only, so the other figures do
+    # not depend on it.
+    rtl_folder = args.rtl.rstrip("/") + "/"
     counts = defaultdict(int)
     details = {}
     covers = defaultdict(int)
     base = os.path.abspath(args.base)
-    for dat in args.dat:
+    for only, dat in sources:
         for path, fields, count in read_points(dat, base):
             kind = fields.get("t")
             if kind == "user" or fields.get("page", "").startswith("v_user"):
-                covers[(path, int(fields.get("l", 0)), fields.get("o", ""))] += count
+                if only is None or block_of(path, "bench") == only:
+                    covers[(path, int(fields.get("l", 0)), fields.get("o", ""))] += count
                 continue
-            if not path.startswith(args.rtl.rstrip("/") + "/"):
+            if not path.startswith(rtl_folder):
+                continue
+            if only is not None and block_of(path, "rtl") != only:
                 continue
             comment = fields.get("o", "")
             if kind == "branch":
@@ -153,17 +194,20 @@ def main():
     if not counts:
         sys.exit("coverage: no RTL coverage points in the data files")
 
-    files = sorted({key[0] for key in counts})
     entries = read_exclusions(args.exclude) if args.exclude else []
     resolve_exclusions(entries)
     excluded = defaultdict(set)
     excluded_else = defaultdict(set)
+    known_covers = defaultdict(set)
     problems = []
     for entry in entries:
         if not entry["lines"]:
-            problems.append(f"{entry['where']}: exclusion matches no line of the RTL")
+            what = "cover property" if entry["kind"] == "cover" else "line of the RTL"
+            problems.append(f"{entry['where']}: exclusion matches no {what}")
         if entry["kind"] == "else":
             excluded_else[entry["file"]] |= entry["lines"]
+        elif entry["kind"] == "cover":
+            known_covers[entry["file"]] |= entry["lines"]
         else:
             excluded[entry["file"]] |= entry["lines"]
 
@@ -193,40 +237,64 @@ def main():
 
     report = []
     missed = []
-    totals = [0, 0, 0, 0]
-    report.append(f"{'file':<28} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
-    for path in files:
-        lines_total = len(line_hit[path])
-        lines_hit = sum(line_hit[path].values())
-        arms_total = len(arms[path])
-        arms_hit = sum(arms[path].values())
-        totals = [totals[0] + lines_hit, totals[1] + lines_total,
-                  totals[2] + arms_hit, totals[3] + arms_total]
-        report.append(f"{os.path.relpath(path, args.rtl):<28} {lines_hit:>6}/{lines_total:<6} "
-                      f"{percent(lines_hit, lines_total):>6.1f} {arms_hit:>6}/{arms_total:<6} "
-                      f"{percent(arms_hit, arms_total):>6.1f}")
-        for number in sorted(n for n, hit in line_hit[path].items() if not hit):
-            missed.append(f"{path}:{number}: line")
-        for key in sorted(k for k, hit in arms[path].items() if not hit):
-            missed.append(f"{path}:{key[1]}:{key[2]}: {key[4]} arm")
-    line_percent = percent(totals[0], totals[1])
-    branch_percent = percent(totals[2], totals[3])
-    report.append(f"{'total':<28} {totals[0]:>6}/{totals[1]:<6} {line_percent:>6.1f} "
-                  f"{totals[2]:>6}/{totals[3]:<6} {branch_percent:>6.1f}")
-    if entries:
-        report.append(f"excluded: {sum(len(v) for v in excluded.values())} source lines and "
-                      f"{sum(len(v) for v in excluded_else.values())} else arms by "
-                      f"{len(entries)} entries of {args.exclude}")
+    figures = []
 
-    # Cover properties and covergroups of the testbench and checkers
-    report.append("")
-    report.append(f"{'cover point':<44} {'hits':>10}")
-    for key in sorted(covers):
-        report.append(f"{key[0] + ':' + str(key[1]):<44} {covers[key]:>10}  {key[2]}")
-        if not covers[key]:
-            problems.append(f"{key[0]}:{key[1]}: cover point {key[2]} never hit")
-    if not covers:
-        problems.append("no cover points in the data files")
+    # One table per block: the RTL outside every named block first, under
+    # the RTL folder's own name
+    files = sorted({key[0] for key in counts})
+    groups = [(None, rtl_folder)] + [(name, " ".join(blocks[name][0])) for name in blocks]
+    for name, folder in groups:
+        members = [path for path in files if block_of(path, "rtl") == name]
+        if name is not None:
+            report.append("")
+            report.append(f"block {name} ({folder})")
+        totals = [0, 0, 0, 0]
+        report.append(f"{'file':<28} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+        for path in members:
+            lines_total = len(line_hit[path])
+            lines_hit = sum(line_hit[path].values())
+            arms_total = len(arms[path])
+            arms_hit = sum(arms[path].values())
+            totals = [totals[0] + lines_hit, totals[1] + lines_total,
+                      totals[2] + arms_hit, totals[3] + arms_total]
+            report.append(f"{os.path.relpath(path, args.rtl):<28} {lines_hit:>6}/{lines_total:<6} "
+                          f"{percent(lines_hit, lines_total):>6.1f} {arms_hit:>6}/{arms_total:<6} "
+                          f"{percent(arms_hit, arms_total):>6.1f}")
+            for number in sorted(n for n, hit in line_hit[path].items() if not hit):
+                missed.append(f"{path}:{number}: line")
+            for key in sorted(k for k, hit in arms[path].items() if not hit):
+                missed.append(f"{path}:{key[1]}:{key[2]}: {key[4]} arm")
+        line_percent = percent(totals[0], totals[1])
+        branch_percent = percent(totals[2], totals[3])
+        report.append(f"{'total':<28} {totals[0]:>6}/{totals[1]:<6} {line_percent:>6.1f} "
+                      f"{totals[2]:>6}/{totals[3]:<6} {branch_percent:>6.1f}")
+        figures.append((name, line_percent, branch_percent, totals[1]))
+        chosen = [entry for entry in entries if entry["kind"] in ("function", "line", "else")
+                  and block_of(entry["file"], "rtl") == name]
+        if chosen:
+            lines = sum(len(entry["lines"]) for entry in chosen if entry["kind"] != "else")
+            arms_out = sum(len(entry["lines"]) for entry in chosen if entry["kind"] == "else")
+            report.append(f"excluded: {lines} source lines and {arms_out} else arms by "
+                          f"{len(chosen)} entries of {args.exclude}")
+
+    # Cover properties and covergroups of the testbench and checkers, in the
+    # same groups
+    for name, _ in groups:
+        chosen = sorted(key for key in covers if block_of(key[0], "bench") == name)
+        report.append("")
+        report.append(f"{'cover point' if name is None else 'cover point, block ' + name:<44} "
+                      f"{'hits':>10}")
+        for key in chosen:
+            known = key[1] in known_covers[key[0]]
+            note = "  (known issue)" if known and not covers[key] else ""
+            report.append(f"{key[0] + ':' + str(key[1]):<44} {covers[key]:>10}  {key[2]}{note}")
+            if not covers[key] and not known:
+                problems.append(f"{key[0]}:{key[1]}: cover point {key[2]} never hit")
+            if covers[key] and known:
+                report.append(f"{'':<44} {'':>10}  hit, so its known-issue entry can go")
+        if not chosen:
+            problems.append("no cover points in the data files" if name is None
+                            else f"no cover points of block {name} in the data files")
 
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")
@@ -239,10 +307,15 @@ def main():
     for problem in problems:
         print(f"coverage: {problem}")
     failed = bool(problems)
-    for name, value in (("line", line_percent), ("branch", branch_percent)):
-        if value < args.threshold:
-            print(f"coverage: {name} coverage {value:.1f}% is below {args.threshold:g}%")
+    for name, line_percent, branch_percent, lines_total in figures:
+        where = "" if name is None else f" of block {name}"
+        if not lines_total:
+            print(f"coverage: no RTL lines{where} in the data files")
             failed = True
+        for kind, value in (("line", line_percent), ("branch", branch_percent)):
+            if value < args.threshold:
+                print(f"coverage: {kind} coverage{where} {value:.1f}% is below {args.threshold:g}%")
+                failed = True
     return 1 if failed else 0
 
 
