@@ -267,6 +267,11 @@ mutants:
 FORMAL_DIR := $(BUILD)/formal
 # Longest first, so that the short runs fill the other job slots at the end
 FORMAL_RUNS := rx-data_window solver-prove rx-order_window rx-order_free solver-cover
+# The link layer's runs at its formal size (dv/link/formal), named
+# link_HARNESS-TASK
+LINK_FORMAL_RUNS := link_pair-progress link_rx_order-prove link_pair-order link_pair-wait \
+  link_pair-reach link_rx_order-cover link_tx_buf-prove link_tx_buf-cover link_crc-prove
+FORMAL_RUNS += $(LINK_FORMAL_RUNS)
 SBY ?= sby
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
@@ -278,6 +283,13 @@ formal-%:
 	@cd dv/formal && TMPDIR=/tmp $(SBY) -f -d ../../$(FORMAL_DIR)/$* \
 	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > ../../$(FORMAL_DIR)/$*.log 2>&1 \
 	  || { tail -n 20 ../../$(FORMAL_DIR)/$*.log; exit 1; }
+
+formal-link_%:
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal: link_$*"
+	@cd dv/link/formal && TMPDIR=/tmp $(SBY) -f -d ../../../$(FORMAL_DIR)/link_$* \
+	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > ../../../$(FORMAL_DIR)/link_$*.log 2>&1 \
+	  || { tail -n 20 ../../../$(FORMAL_DIR)/link_$*.log; exit 1; }
 
 # Coverage
 # Line and branch coverage of the RTL, measured in Verilator because the

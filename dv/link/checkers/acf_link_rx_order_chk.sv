@@ -130,6 +130,25 @@ module acf_link_rx_order_chk #(
     end
   end
 
+  // Sequence number of every flit written since its gate, until its result
+  logic [SEQ_W-1:0] gated_seq_q[CLAIMS_IN_FLIGHT+1];
+  logic [1:0] gated_wr_q;
+  logic [1:0] gated_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gated_wr_q <= '0;
+      gated_rd_q <= '0;
+    end else begin
+      if (rxo_gate_ok) gated_wr_q <= gated_wr_q + 1'b1;
+      if (rxc_res_valid && rxc_res[RES_WRITTEN]) gated_rd_q <= gated_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rxo_gate_ok) gated_seq_q[gated_wr_q] <= rxc_gate_seq;
+  end
+
   // The ack and the request read the window as it was two cycles before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,12 +216,21 @@ module acf_link_rx_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     rxc_wr_valid |-> writer_ok_q && wr_slot == writer_slot_q && rxo_claimed_q[wr_slot]);
 
+  a_write_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rxc_wr_valid |-> !rxo_valid_q[wr_slot]);
+
   a_claims_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) rxo_claim_count_q <= CLAIMS_IN_FLIGHT);
 
   a_result_has_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
     rxc_res_valid && rxc_res[RES_WRITTEN] |-> rxo_claim_count_q != 0);
+
+  a_result_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rxc_res_valid && rxc_res[RES_WRITTEN] && rxc_res[RES_GOOD] |->
+      rxc_res[RES_TYPE+:HDR_TYPE_W] == TYPE_PAYLOAD &&
+      rxc_res[RES_SEQ+:SEQ_W] == gated_seq_q[gated_rd_q]);
 
   // Only a good written flit makes its own claimed slot valid
   for (genvar i = 0; i < RX_FLITS; i++) begin : g_slot
