@@ -15,6 +15,7 @@ module acf_link_tx_sched_chk #(
     line_tx_sof,
     line_tx_data,
     txb_wr_seq,
+    txb_take_last,
     txb_base_seq,
     txb_ack_moved,
     sch_rd_valid,
@@ -61,6 +62,7 @@ module acf_link_tx_sched_chk #(
   input logic line_tx_sof;
   input logic [LINE_W-1:0] line_tx_data;
   input logic [SEQ_W-1:0] txb_wr_seq;
+  input logic txb_take_last;
   input logic [SEQ_W-1:0] txb_base_seq;
   input logic txb_ack_moved;
   input logic sch_rd_valid;
@@ -149,6 +151,14 @@ module acf_link_tx_sched_chk #(
 
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) sch_fifo_count_q <= 4);
+
+  // New flits are sent in order, and only once complete or in the cycle of
+  // their last beat
+  a_send_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_send_seq != $past(sch_send_seq) |->
+      sch_send_seq == $past(sch_send_seq) + 1'b1 &&
+      $past(sch_send_seq != txb_wr_seq || txb_take_last));
 
   // Replay buffer reads
   a_read_held :
@@ -277,6 +287,7 @@ bind acf_link_tx_sched acf_link_tx_sched_chk #(
     .line_tx_sof(line_tx_sof),
     .line_tx_data(line_tx_data),
     .txb_wr_seq(txb_wr_seq),
+    .txb_take_last(txb_take_last),
     .txb_base_seq(txb_base_seq),
     .txb_ack_moved(txb_ack_moved),
     .sch_rd_valid(sch_rd_valid),

@@ -1,3 +1,8 @@
 -F ../../../rtl/acf_link.f
 ../../models/fakeregfile_128x64.v
+../checkers/acf_link_tx_buf_chk.sv
+../checkers/acf_link_tx_sched_chk.sv
+../checkers/acf_link_rx_check_chk.sv
+../checkers/acf_link_rx_order_chk.sv
+../checkers/acf_link_regs_chk.sv
 -F tb.f
