@@ -895,6 +895,89 @@ package acf_link_model_pkg;
   endclass
 
   //--------------------------------------------------------------------
+  // Selective replay queue: at most REQ_DEPTH sequence numbers in flit
+  // order, one entry per flit. The checker keeps entries whose presence in
+  // the block it cannot decide as optional, with the cycles at which each
+  // entry was taken and last merged.
+  //--------------------------------------------------------------------
+  class acf_link_sel_queue;
+    typedef struct {
+      int seq;
+      longint added;
+      longint merged;
+      bit optional;
+    } entry_t;
+
+    entry_t entries[$];
+
+    function void flush();
+      entries.delete();
+    endfunction
+
+    function int size();
+      return entries.size();
+    endfunction
+
+    function int sure_size();
+      int n;
+      n = 0;
+      foreach (entries[i]) if (!entries[i].optional) n++;
+      return n;
+    endfunction
+
+    function int find(int s);
+      foreach (entries[i]) if (entries[i].seq == s) return i;
+      return -1;
+    endfunction
+
+    // Held flits keep their order against base while base moves
+    function void insert(int s, int base, longint cycle, bit optional);
+      entry_t e;
+      e.seq = s;
+      e.added = cycle;
+      e.merged = -1000;
+      e.optional = optional;
+      for (int i = 0; i < entries.size(); i++) begin
+        if (seq_sub(entries[i].seq, base) > seq_sub(s, base)) begin
+          entries.insert(i, e);
+          return;
+        end
+      end
+      entries.push_back(e);
+    endfunction
+
+    // Entries no longer held after an ack
+    function void drop_released(int base, int next);
+      for (int i = entries.size() - 1; i >= 0; i--)
+      if (seq_sub(entries[i].seq, base) >= seq_sub(next, base)) entries.delete(i);
+    endfunction
+
+    // Exact request: merged or queued returns 1, a full queue returns 0
+    function bit request(int s, int base, longint cycle);
+      int i;
+      i = find(s);
+      if (i >= 0) begin
+        entries[i].merged = cycle;
+        return 1;
+      end
+      if (entries.size() >= REQ_DEPTH) return 0;
+      insert(s, base, cycle, 0);
+      return 1;
+    endfunction
+
+    function bit pop(output int s);
+      if (entries.size() == 0) return 0;
+      s = entries[0].seq;
+      void'(entries.pop_front());
+      return 1;
+    endfunction
+
+    function void all_optional();
+      foreach (entries[i]) entries[i].optional = 1;
+    endfunction
+  endclass
+
+  //--------------------------------------------------------------------
   // Transmit half of a model end: numbering, hold, release, requests,
   // replay and timer, and the slot choice. Used by the stand-in end.
   //--------------------------------------------------------------------
@@ -907,7 +990,7 @@ package acf_link_model_pkg;
     int next;
     int beats_in;
     flit_t building;
-    int sel_queue[$];
+    acf_link_sel_queue sel_queue;
     bit gbn_run;
     int gbn_start;
     int gbn_ptr;
@@ -922,6 +1005,7 @@ package acf_link_model_pkg;
       replay_timeout = 1024;
       replay_limit = 8;
       now = 0;
+      sel_queue = new();
       reset();
     endfunction
 
@@ -931,7 +1015,7 @@ package acf_link_model_pkg;
       next = 0;
       beats_in = 0;
       building = '0;
-      sel_queue.delete();
+      sel_queue.flush();
       gbn_run = 0;
       gbn_start = 0;
       gbn_ptr = 0;
@@ -966,6 +1050,7 @@ package acf_link_model_pkg;
           base  = seq_add(a, 1);
           timer = 0;
           row   = 0;
+          sel_queue.drop_released(base, next);
         end
       end else counters.add(ACK_ERRS, now);
       if (!hdr.req_valid) return;
@@ -974,11 +1059,10 @@ package acf_link_model_pkg;
         return;
       end
       if (hdr.req_kind == REQ_SELECTIVE) begin
-        if (sel_queue.size() < REQ_DEPTH) sel_queue.push_back(hdr.req_seq);
-        else counters.add(REQ_DROPS, now);
+        if (!sel_queue.request(hdr.req_seq, base, now)) counters.add(REQ_DROPS, now);
       end else begin
         if (gbn_run && gbn_start == hdr.req_seq) return;
-        sel_queue.delete();
+        sel_queue.flush();
         gbn_run   = 1;
         gbn_start = hdr.req_seq;
         gbn_ptr   = hdr.req_seq;
@@ -996,7 +1080,7 @@ package acf_link_model_pkg;
       if (timer >= limit) begin
         timer = 0;
         counters.add(EXPIRIES, now);
-        sel_queue.delete();
+        sel_queue.flush();
         gbn_run   = 1;
         gbn_start = base;
         gbn_ptr   = base;
@@ -1008,10 +1092,7 @@ package acf_link_model_pkg;
     // Slot choice: 0 NOP, 1 new or replayed payload
     function bit choose(output int seq, output bit replay);
       replay = 1;
-      while (sel_queue.size() > 0) begin
-        seq = sel_queue.pop_front();
-        if (is_held_sent(seq)) return 1;
-      end
+      if (sel_queue.pop(seq)) return 1;
       if (gbn_run) begin
         if (!is_held_sent(gbn_ptr)) gbn_ptr = base;
         if (gbn_ptr == next) gbn_run = 0;

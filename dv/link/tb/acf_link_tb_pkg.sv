@@ -35,6 +35,12 @@ package acf_link_tb_pkg;
   localparam int DELIVERY_LOOKAHEAD = 10;
   localparam int TIMER_SLACK = 16;
 
+  // A peer request reaches the transmit half at most REQ_LAG cycles after
+  // its header's last beat, and a slot is picked at most PICK_WINDOW cycles
+  // after the last line beat taken
+  localparam int REQ_LAG = 8;
+  localparam int PICK_WINDOW = 2 * FLIT_BEATS + 8;
+
   // Ends and traffic
   localparam int END_A = 0;
   localparam int END_B = 1;
@@ -850,8 +856,10 @@ package acf_link_tb_pkg;
     longint tx_beat0_cycle;
     int d_history[D_HISTORY];
     bit tx_first_send;
-    int sel_queue_length;
-    int sel_owed[SEQ_NUMS];
+    acf_link_sel_queue sel_queue;
+    longint queue_unsure_at;
+    longint last_taken;
+    int sel_merges;
     bit gbn_on;
     int gbn_from;
     longint gbn_cycle;
@@ -920,6 +928,7 @@ package acf_link_tb_pkg;
       measure_latency = 0;
       reads_checked = 0;
       headers_checked = 0;
+      sel_queue = new();
       reset();
     endfunction
 
@@ -944,7 +953,10 @@ package acf_link_tb_pkg;
       in_beats = 0;
       tx_beats = 0;
       tx_first_send = 0;
-      sel_queue_length = 0;
+      sel_queue.flush();
+      queue_unsure_at = -1000;
+      last_taken = -1000;
+      sel_merges = 0;
       gbn_on = 0;
       gbn_from = 0;
       gbn_cycle = -1000;
@@ -966,7 +978,6 @@ package acf_link_tb_pkg;
       gbn_requests = 0;
       measure_window(-1, -1);
       foreach (released_at[i]) begin
-        sel_owed[i] = 0;
         first_sent_at[i] = -1;
         delivered_at[i] = -1;
         sel_requests[i] = 0;
@@ -1177,11 +1188,11 @@ package acf_link_tb_pkg;
           near_expiry(r.cycle);
           for (int x = base; x != seq_add(hdr.ack, 1); x = seq_add(x, 1)) begin
             released_at[x] = r.cycle;
-            sel_owed[x] = 0;
             if (first_sent_at[x] >= 0)
               round_trip.add(int'(r.cycle - (FLIT_BEATS - 1) - first_sent_at[x]));
           end
           base = seq_add(hdr.ack, 1);
+          sel_queue.drop_released(base, next_late);
           timer = 0;
           row = 0;
           row_max = 0;
@@ -1198,12 +1209,97 @@ package acf_link_tb_pkg;
       end
       if (ok_early != ok_late) counters.add(REQ_DROPS, r.cycle, 0);
       if (hdr.req_kind == REQ_SELECTIVE) begin
-        if (sel_queue_length >= REQ_DEPTH - 2) counters.add(REQ_DROPS, r.cycle, 0);
-        if (sel_queue_length < REQ_DEPTH) sel_queue_length++;
-        sel_owed[hdr.req_seq]++;
+        selective_request(hdr.req_seq, r.cycle, ok_early == ok_late);
       end else begin
-        sel_queue_length = 0;
+        // A go-back-N request from the start of a running replay is
+        // ignored and leaves the queue as it is, which the checker cannot
+        // always tell apart
+        sel_queue.all_optional();
+        queue_unsure_at = r.cycle;
         start_replay(hdr.req_seq);
+      end
+    endfunction
+
+    // Selective request into the queue. The block may have picked up to
+    // two queued flits whose slots have not reached the port yet, and an
+    // expiry close by empties its queue, so near those the outcome is
+    // followed both ways: the drop count is unsure and the entry optional.
+    function void selective_request(int s, longint cycle, bit held_sure);
+      int i, in_flight, room_lo, room_hi;
+      bit unsure;
+      i = sel_queue.find(s);
+      if (i >= 0) begin
+        sel_queue.entries[i].merged = cycle;
+        if (!sel_queue.entries[i].optional) sel_merges++;
+        return;
+      end
+      in_flight = 0;
+      foreach (sel_queue.entries[k])
+      if (!sel_queue.entries[k].optional && in_flight < 2 &&
+          sel_queue.entries[k].added + 1 <= pick_latest(cycle))
+        in_flight++;
+      room_lo = REQ_DEPTH - sel_queue.size();
+      room_hi = REQ_DEPTH - (sel_queue.sure_size() - in_flight);
+      unsure = !held_sure || cycle - queue_unsure_at <= 2 * TIMER_SLACK;
+      if (room_hi <= 0) begin
+        counters.add(REQ_DROPS, cycle, !unsure);
+        return;
+      end
+      if (room_lo <= 0) begin
+        counters.add(REQ_DROPS, cycle, 0);
+        unsure = 1;
+      end
+      sel_queue.insert(s, base, cycle, unsure);
+    endfunction
+
+    // Latest cycle at which the block can have picked a slot that has not
+    // reached the port: none after a stalled line stops its slots
+    function longint pick_latest(longint cycle);
+      if (cycle - last_taken > PICK_WINDOW) return last_taken + PICK_WINDOW;
+      return cycle + REQ_LAG;
+    endfunction
+
+    // A replayed flit that is queued is the queue's pick. Every flit ahead
+    // of it in flit order that the block had surely taken before it was
+    // picked must have been picked first.
+    function bit queue_pick(int s, longint cycle, longint oldest);
+      int i;
+      longint pick_lo;
+      acf_link_sel_queue::entry_t e;
+      i = sel_queue.find(s);
+      if (i < 0 || sel_queue.entries[i].added >= cycle) return 0;
+      e = sel_queue.entries[i];
+      pick_lo = (e.added + 1 > oldest) ? e.added + 1 : oldest;
+      for (int k = i - 1; k >= 0; k--) begin
+        if (sel_queue.entries[k].added + REQ_LAG >= pick_lo) continue;
+        if (!sel_queue.entries[k].optional)
+          error($sformatf(
+                "selective replay of %0d ahead of queued %0d (base %0d)",
+                s,
+                sel_queue.entries[k].seq,
+                base
+                ));
+        sel_queue.entries.delete(k);
+        i--;
+      end
+      sel_queue.entries.delete(i);
+      // A request merged close to the pick may have come after it, and is
+      // then queued again
+      if (e.merged >= cycle) sel_queue.insert(s, base, e.merged, 0);
+      else if (e.merged + REQ_LAG >= pick_lo) sel_queue.insert(s, base, e.merged, 1);
+      return 1;
+    endfunction
+
+    // A slot that is not a selective replay while a flit is surely queued
+    function void queue_idle_check(string what, longint oldest);
+      int limit;
+      limit = (replay_timeout == 0) ? 1 : replay_timeout;
+      if (timer + TIMER_SLACK >= limit || cycle_now - queue_unsure_at <= 2 * TIMER_SLACK) return;
+      for (int k = sel_queue.size() - 1; k >= 0; k--) begin
+        if (sel_queue.entries[k].added + REQ_LAG >= oldest) continue;
+        if (!sel_queue.entries[k].optional)
+          error($sformatf("%s sent while %0d was queued for replay", what, sel_queue.entries[k].seq));
+        sel_queue.entries.delete(k);
       end
     endfunction
 
@@ -1212,6 +1308,7 @@ package acf_link_tb_pkg;
     function void line_out(port_record_t r);
       if (r.tx_present) header_check(r);
       if (!r.tx_taken) return;
+      last_taken = r.cycle;
       if (r.tx_sof) begin
         tx_beats = 0;
         count_sent(r);
@@ -1275,9 +1372,11 @@ package acf_link_tb_pkg;
         if (next != wr_seq && offer_cycle[next] < oldest)
           error($sformatf("NOP sent while flit %0d waited since cycle %0d", next, offer_cycle[next]
                 ));
+        queue_idle_check("NOP", oldest);
       end else if (hdr.seq == next && next != wr_seq) begin
         tx_first_send = 1;
         next = seq_add(next, 1);
+        queue_idle_check($sformatf("new flit %0d", hdr.seq), oldest);
       end else begin
         tx_first_send = 0;
         if (!(seq_sub(hdr.seq, base) < seq_sub(next, base) || released_at[hdr.seq] >= oldest))
@@ -1285,9 +1384,10 @@ package acf_link_tb_pkg;
               $sformatf(
               "payload seq %0d is neither new (%0d) nor held [%0d, %0d)", hdr.seq, next, base, next
               ));
-        else begin
-          if (sel_queue_length > 0) sel_queue_length--;
-          if (seq_sub(hdr.seq, base) < seq_sub(next, base)) replay_cause(hdr.seq);
+        else if (seq_sub(hdr.seq, base) < seq_sub(next, base) &&
+                 !queue_pick(hdr.seq, r.cycle, oldest)) begin
+          replay_cause(hdr.seq);
+          queue_idle_check($sformatf("go-back-N replay of %0d", hdr.seq), oldest);
         end
       end
 
@@ -1309,10 +1409,6 @@ package acf_link_tb_pkg;
     function void replay_cause(int s);
       int limit;
       limit = (replay_timeout == 0) ? 1 : replay_timeout;
-      if (sel_owed[s] > 0) begin
-        sel_owed[s]--;
-        return;
-      end
       if (expiries.size() > 0 || timer + TIMER_SLACK >= limit) start_replay(base);
       if (gbn_on && seq_sub(s, gbn_from) < seq_sub(next, gbn_from)) return;
       error($sformatf(
@@ -1475,7 +1571,8 @@ package acf_link_tb_pkg;
       if (timer < limit) return;
       timer = 0;
       row_max++;
-      sel_queue_length = 0;
+      sel_queue.all_optional();
+      queue_unsure_at = r.cycle;
       expiries.push_back(r.cycle);
       start_replay(base);
     endfunction
@@ -1491,6 +1588,8 @@ package acf_link_tb_pkg;
         counters.add(EXPIRIES, cycle, 0);
         row_max++;
       end
+      sel_queue.all_optional();
+      queue_unsure_at = cycle;
       start_replay(base);
     endfunction
 

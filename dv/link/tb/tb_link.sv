@@ -157,6 +157,7 @@ module tb_link;
     if (test == null) test = acf_link_tests_murphi_pkg::create_murphi_test(name, env);
     if (test == null) test = acf_link_tests_restart_pkg::create_restart_test(name, env);
     if (test == null) test = acf_link_tests_cover_pkg::create_cover_test(name, env);
+    if (test == null) test = acf_link_tests_replay_pkg::create_replay_test(name, env);
     if (test == null) begin
       $error("unknown test %s", name);
       $finish;
