@@ -47,7 +47,7 @@ ci:
 	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
 
 help:
-	@echo "make ci | lint | elab | test | test-rest | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | mutants | formal | coverage | model"
+	@echo "make ci | lint | elab | test | test-rest | test-NAME [SEED=n] | synth [SYN_TOP=module] [SYN_PLACE=1] | pnr | pnr-codec | pnr-link | pnr-UNIT [PNR_CORES=n] | mutants | formal | coverage | model"
 
 tools-versions:
 	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS)

@@ -342,13 +342,19 @@ hold them. Every layout uses the decoder's config and SDC and goes through
 the same four steps (see Layout above).
 
 The reduced block keeps ``LINE_W``, ``FLIT_BEATS``, ``SEQ_W`` and the CRC at
-their defaults and sets ``TX_FLITS`` = 32 and ``RX_FLITS`` = 16, which keeps
-the two windows in the default ratio and meets the range rule (81 of 1,024
-sequence numbers). It comes to 39,494 cells at synthesis. Most of the logic
-is the 320-bit datapath and the CRC matrices, which do not shrink with the
-windows, so 64 and 32 flits still came to 40,689 cells. The parameters sit in
-the file list ``syn/pnr/acf_link_reduced.f``, which reads
-``rtl/acf_link.f`` and overrides the top's parameters. Synthesis and the
+their defaults and sets ``TX_FLITS`` = 64 and ``RX_FLITS`` = 16, which meets
+the range rule with 145 of 1,024 sequence numbers. We keep the transmit half
+closer to its default than the receive half, because the peer ack meets the
+scheduler's selective queue there, and at 64 flits the replay buffer has
+four of its eight banks. Most of the logic is the 320-bit datapath and the
+CRC matrices, which do not shrink with the windows, so the size moves little
+with them. Synthesis for layout, which keeps registers in their RTL
+polarity, gives 40,077 cells, just past the 40,000 that we lay out in one
+piece, and plain synthesis gives 39,735. On the RTL of the first layouts,
+32 and 16 flits gave 39,494 cells and 64 and 32 flits 40,689.
+
+The parameters sit in the file list ``syn/pnr/acf_link_reduced.f``, which
+reads ``rtl/acf_link.f`` and overrides the top's parameters. Synthesis and the
 equivalence reference both read that list, so both sides of the check are
 ``acf_link`` at the same size. The layout is named ``acf_link_reduced`` in
 ``build/pnr`` and in the tables, and its top module stays ``acf_link``.
@@ -362,7 +368,7 @@ Layout                Buffer            Rows x bits  Banks x       Macros
 ===================== ================= ============ ============= ======
 ``acf_link_tx_buf``   replay            1,024 x 320  8 x 5         40
 ``acf_link_rx_order`` receive           256 x 640    2 x 10        20
-``acf_link_reduced``  replay            256 x 320    2 x 5         10
+``acf_link_reduced``  replay            512 x 320    4 x 5         20
 ``acf_link_reduced``  receive           64 x 640     1 x 10        10
 ===================== ================= ============ ============= ======
 
@@ -371,8 +377,10 @@ columns need more core than 45% utilization gives where the macros are
 nearly all of the area, so the config sets 22% for the transmit buffer (a
 core of about 229 um a side, six macros to a column) and 26% for the
 receive order unit. At 30% the receive order unit's core held only three
-macros to a column and the macro placement stopped. The reduced block fits
-at 45%.
+macros to a column and the macro placement stopped. The reduced block needs
+36% for its 30 macros (a core of about 200 um a side, five macros to a
+column). At 45% its core held four to a column, and the eight columns did
+not fit.
 
 The link layer's layouts repair hold with 20 ps in hand
 (``HOLD_SLACK_MARGIN``). Without it the receive order unit met hold after
@@ -390,58 +398,68 @@ Results
 Layout             Cells   Macros Area   Util. Setup,   Hold,  DRC Unrouted Equivalence Time
                                   (um2)  (%)   WC       BC                              (s)
 ================== ======= ====== ====== ===== ======== ====== === ======== =========== =====
-acf_link_tx_buf    11,890  40     12,669 24.1  +692.5   +18.9  0   0        proved      643
-acf_link_tx_sched  19,532  0      2,687  50.4  +534.3   +25.6  0   0        proved      564
-acf_link_rx_check  14,127  0      1,980  53.4  +1,442.6 +33.9  0   0        proved      215
-acf_link_rx_order  16,996  20     7,602  30.1  +515.0   +27.3  0   0        proved      224
-acf_link_regs      4,978   0      691    48.9  +839.4   +32.0  0   0        proved      93
-acf_link_reduced   56,488  20     13,083 51.2  +752.6   +12.2  0   0        proved      1,249
+acf_link_tx_buf    11,837  40     12,664 24.1  +250.9   +12.6  0   0        proved      279
+acf_link_tx_sched  20,056  0      2,730  50.9  +533.7   +24.0  0   0        proved      279
+acf_link_rx_check  14,127  0      1,980  53.4  +1,442.6 +33.9  0   0        proved      261
+acf_link_rx_order  16,996  20     7,602  30.1  +515.0   +27.3  0   0        proved      153
+acf_link_regs      4,839   0      686    49.0  +817.2   +31.8  0   0        proved      64
+acf_link_reduced   61,443  30     16,460 41.2  +481.8   +15.2  0   0        proved      916
 ================== ======= ====== ====== ===== ======== ====== === ======== =========== =====
 
-The columns are those of the decoder's table. The figures come from ``make
--j3 pnr-link PNR_CORES=1 JOBS=1`` on the current RTL, with three layouts at
-a time on a loaded machine. The receive order unit, the receive check and
-the registers were then run again with the hold margin in place. The
-transmit buffer, the scheduler and the reduced block were laid out without
-the margin and met hold all the same.
+The columns are those of the decoder's table, and every layout repaired
+hold with the margin. Every row comes from one run of
+``make -j3 pnr-link PNR_CORES=1 JOBS=1`` on the current RTL, which took 20
+minutes with three layouts at a time, of which the reduced block alone took
+15 minutes. An earlier run, before the last-beat strobe from the buffer to
+the scheduler and the ID value of the registers, gave the receive check and
+the receive order unit the same figures.
 
-The cell counts are well above those of synthesis (2,215 for the transmit
-buffer, 39,494 for the reduced block), because hold repair pads the paths
+The cell counts are well above those of synthesis (2,214 for the transmit
+buffer, 40,077 for the reduced block), because hold repair pads the paths
 from input ports into macros and registers (see Constraints). The protocol
 data ``tx_in_data`` reaches eight banks of replay-buffer macros straight
-from its port, in the transmit buffer and in the reduced block alike.
+from its port in the transmit buffer, and four in the reduced block.
 
 =================== ====== =================================================
 Layout              Check  Worst path (routed)
 =================== ====== =================================================
-acf_link_tx_buf     setup  ``tx_in_valid`` to ``txb_ready_q`` (52 cells, 42
+acf_link_tx_buf     setup  ``tx_in_valid`` to ``txb_ready_q`` (67 cells, 51
                            of them buffers)
-acf_link_tx_buf     hold   ``tx_in_data[192]`` to a replay-buffer macro
-acf_link_tx_sched   setup  ``txb_base_seq[2]`` to ``sch_queue_q[5][1]`` (38
+acf_link_tx_buf     hold   ``tx_in_data[160]`` to a replay-buffer macro
+acf_link_tx_sched   setup  ``txb_base_seq[0]`` to ``sch_queue_q[2][3]`` (41
                            cells)
-acf_link_tx_sched   hold   ``sch_tok_seq_s1[9]`` to ``sch_tok_seq_s2[9]``
+acf_link_tx_sched   hold   ``sch_tok_seq_s1[6]`` to ``sch_tok_seq_s2[6]``
 acf_link_rx_check   setup  ``rxc_data_s1[153]`` to ``rxc_crc_q[11]`` (14
                            cells)
 acf_link_rx_check   hold   ``rxc_even_q[45]`` to ``rxc_wr_data_q[45]``
 acf_link_rx_order   setup  ``cfg_init_holdoff[0]`` to
                            ``rxo_holdoff_count_q[16]`` (59 cells)
 acf_link_rx_order   hold   ``rxc_wr_data[631]`` to a receive-buffer macro
-acf_link_regs       setup  ``g_counter[4].count_q[0]`` to
-                           ``g_counter[4].count_q[47]`` (51 cells)
-acf_link_regs       hold   ``link_events[12]`` to ``reg_event_q[12]``
-acf_link_reduced    setup  ``u_tx_buf.txb_base_seq_q[1]`` to
-                           ``u_tx_sched.sch_queue_q[5][8]`` (42 cells)
-acf_link_reduced    hold   ``u_rx_check.rxc_wr_data_q[563]`` to a
+acf_link_regs       setup  ``g_counter[14].count_q[0]`` to
+                           ``g_counter[14].count_q[47]`` (50 cells)
+acf_link_regs       hold   ``pwdata[6]`` to ``reg_req_timeout_q[6]``
+acf_link_reduced    setup  ``paddr[7]`` to ``u_regs.apb_rdata_q[11]`` (50
+                           cells, 43 of them buffers)
+acf_link_reduced    hold   ``u_rx_check.rxc_wr_data_q[384]`` to a
                            receive-buffer macro
 =================== ====== =================================================
+
+The transmit buffer's worst path is the same as before, but it now runs
+through the last-beat strobe, the sequence increment and the subtraction
+that finds a full buffer, and hold repair has put 51 buffers on it against
+the early delay of the port. It meets setup by +250.9 ps, down from
++692.5 ps. In the reduced block the worst path also starts at a port, the
+APB address, and most of its cells are hold buffers.
 
 In the reduced block the hook also writes the worst setup path between
 every pair of units (``signoff_WC_between.txt`` in the layout's reports).
 The peer ack from the receive order unit into the scheduler's selective
 queue, which was the worst path of the placed netlist, meets setup by
-+760.3 ps at WC. The worst of all runs from the transmit buffer's base
-sequence number into the same queue (+752.6 ps). Neither comes near
-failing, so the ack path stays as it is.
++800.8 ps at WC (``u_rx_order.rxo_peer_ack_q[0]`` to
+``u_tx_sched.sch_queue_q[2][2]``, 43 cells). The worst path between units
+runs from the transmit buffer's base sequence number into the same queue
+entry (+787.1 ps, 42 cells). Neither comes near failing, so the ack path
+stays as it is.
 
 Gate level
 ~~~~~~~~~~

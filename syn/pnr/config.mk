@@ -28,6 +28,7 @@ export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros.tcl
 # and macros together.
 utilization.acf_link_tx_buf = 22
 utilization.acf_link_rx_order = 26
+utilization.acf_link_reduced = 36
 export CORE_UTILIZATION ?= $(or $(utilization.$(PNR_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
