@@ -5,4 +5,5 @@
 ../checkers/acf_link_rx_check_chk.sv
 ../checkers/acf_link_rx_order_chk.sv
 ../checkers/acf_link_regs_chk.sv
+../checkers/acf_link_cover.sv
 -F tb.f

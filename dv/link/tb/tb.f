@@ -10,5 +10,4 @@ acf_link_tb_pkg.sv
 ../tests/acf_link_tests_restart_pkg.sv
 ../tests/acf_link_tests_cover_pkg.sv
 ../tests/acf_link_tests_replay_pkg.sv
-../checkers/acf_link_cover.sv
 tb_link.sv
