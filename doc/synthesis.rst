@@ -310,28 +310,30 @@ top's name), and placed by adding ``SYN_PLACE=1``.
 Figure      Cells   Registers Area   Setup,   Hold,    Setup,   Hold,
                               (um2)  slow     slow     fast     fast
 =========== ======= ========= ====== ======== ======== ======== ========
-No wires    43,007  5,808     22,841 +105     +41      +1,501   +10
-Placed      43,007  5,808     22,841 +580     +52      +1,671   +5
+No wires    43,573  5,910     22,918 +42      +41      +1,454   +10
+Placed      43,573  5,910     22,918 +420     +43      +1,612   +13
 =========== ======= ========= ====== ======== ======== ======== ========
 
 The area includes the 60 register-file macros of the two buffers (16,854
-um2), so the logic takes about 6,000 um2. Before setup repair the placed
-netlist misses by 1.8 ps on one path, and after it every path meets 360 MHz
-at both corners with no exception. That path, the worst in both runs, starts
-at the receive order unit's registered peer ack and ends in the scheduler's
+um2), so the logic takes about 6,000 um2. Without wires the worst path runs
+from the transmit buffer's beat counter through the last-beat strobe and the
+sequence increment to its ready register (+42 ps). It is buffered in
+placement, and the placed netlist meets 360 MHz at both corners by 137 ps
+before setup repair and by 420 ps after it, with no exception. The worst
+placed paths start at the transmit buffer's base sequence number or the
+receive order unit's registered peer ack and end in the scheduler's
 selective queue. The scheduler applies the ack in advance, checks the peer's
 request against the window that remains, and inserts it into the queue in
 flit order, all in one cycle. A register between the ack and the request
-check would be the first fix if a layout showed the path failing. The other
-paths among the five worst after placement run from H to the request picker
-of the order unit (+597 ps). The find-first over the 64 hole bits was split
-into two stages in design, and no CRC matrix or receive-buffer read path is
-among the five.
+check would be the first fix if a layout showed the path failing, and the
+layouts below do not. The find-first over the 64 hole bits was split into
+two stages in design, and no CRC matrix or receive-buffer read path is among
+the worst.
 
 Layout of the link layer
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole link layer at its default size is 43,007 cells, past the 40,000
+The whole link layer at its default size is 43,573 cells, past the 40,000
 that we lay out in one piece. ``make pnr-link`` therefore lays out each unit
 alone at its default parameters (``acf_link_tx_buf``,
 ``acf_link_tx_sched``, ``acf_link_rx_check``, ``acf_link_rx_order`` and
@@ -464,7 +466,7 @@ stays as it is.
 Gate level
 ~~~~~~~~~~
 
-The netlist of ``make synth SYN_TOP=acf_link`` (43,624 cells and 5,910
+The netlist of ``make synth SYN_TOP=acf_link`` (43,573 cells and 5,910
 registers in this run) also runs in the simulator, in the same way as the
 codec's. The simulator reads it with the platform's cell models and the
 register-file model, with timing off, and every flop and macro output starts
@@ -500,14 +502,14 @@ The file list ``dv/gate/link_reset_x.f`` runs the same test on the RTL.
 =========================== ========================== ============================ ======
 Check                       Target                     Result                       Time
 =========================== ========================== ============================ ======
-link_random, 3,000 flits    ``make gate-link-sim``     passed, 15,991 checks,       28 s
+link_random, 3,000 flits    ``make gate-link-sim``     passed, 15,991 checks,       39 s
 each way                                               3,000 flits delivered each
                                                        way after 286 and 295
                                                        replays
-Reset from X, netlist       ``make gate-link-reset-x`` passed, 4,404 checks (30 in  6 s
+Reset from X, netlist       ``make gate-link-reset-x`` passed, 4,404 checks (30 in  7 s
                                                        reset, 492 idle, the rest
                                                        with traffic)
-Reset from X, RTL           the same test on the RTL   the same 4,404 checks passed 2 s
+Reset from X, RTL           ``make test-link_reset_x`` the same 4,404 checks passed 2 s
 =========================== ========================== ============================ ======
 
 To see the reset check fail, we removed the reset of one flop at a time in
