@@ -16,7 +16,8 @@ const
   OLD_FLITS: 1;
   OLD_INIT_KINDS: 0;
   LONE_RESETS: false;
-  LONE_RESET_OF_FIRST_UP: false;
+  LONE_RESET_OF_FIRST_UP: true;
+  ROUND_TRIP_HOLD_OFF: true;
   SKEWED_RESETS: false;
   CHECK_DETECTION: false;
   CORRUPT_DATA: FLIT_COUNT;
@@ -113,6 +114,10 @@ var
   peer_up: boolean;
   reset_end_up: boolean;
 
+  -- round-trip hold-off of an end reset alone
+  old_to_peer: 0..LINE_DEPTH + RX_PENDING;
+  peer_heard: boolean;
+
 -- sequence arithmetic
 
 function wrap(x: 0..255): Seq;
@@ -208,6 +213,13 @@ end;
 function one_start(): boolean;
 begin
   return !(reset_state = LONE & !peer_up & reset_end_up);
+end;
+
+-- The peer's flits are dropped by the reset end's hold-off until the peer has
+-- decided the first flit that the reset end sent after its reset.
+function stale_to_reset_end(e: EndId): boolean;
+begin
+  return ROUND_TRIP_HOLD_OFF & reset_state = LONE & reset_end != e & !peer_heard;
 end;
 
 function cause_allowed(e: EndId): boolean;
@@ -399,6 +411,8 @@ begin
   undefine reset_end;
   undefine peer_up;
   undefine reset_end_up;
+  undefine old_to_peer;
+  undefine peer_heard;
 end;
 
 -- Either cause raises the sticky retrain request, and the integrator then
@@ -583,6 +597,11 @@ end;
 procedure push_flit(e: EndId; f: Flit);
 begin
   line[e].entry[line[e].count] := f;
+  if stale_to_reset_end(e) then
+    undefine line[e].entry[line[e].count];
+    line[e].entry[line[e].count].bad := false;
+    line[e].entry[line[e].count].kind := OLD;
+  endif;
   line[e].count := line[e].count + 1;
 end;
 
@@ -818,6 +837,17 @@ ruleset e: EndId do
     endfor;
     node[e].pend_count := node[e].pend_count - 1;
     undefine node[e].pend[node[e].pend_count];
+
+    -- good or bad, the flit is now known to the peer of the reset end
+    if stale_to_reset_end(e) then
+      if old_to_peer > 0 then
+        old_to_peer := old_to_peer - 1;
+      else
+        peer_heard := true;
+        undefine old_to_peer;
+      endif;
+    endif;
+
     decide(e, p);
   end;
 
@@ -843,8 +873,8 @@ ruleset e: EndId do
 
   -- resets after the start
 
-  -- Resetting the end that came up first while its peer is not yet up has a
-  -- known counterexample, so it has its own switch.
+  -- Resetting the end that came up first while its peer is not yet up gives a
+  -- counterexample under a one-way hold-off, so it has its own switch.
   rule "reset of one end alone"
     LONE_RESETS & reset_state = SETTLED
     & (LONE_RESET_OF_FIRST_UP | node[e].link != RUNNING | node[1 - e].link = RUNNING)
@@ -854,6 +884,10 @@ ruleset e: EndId do
     reset_end := e;
     peer_up := node[1 - e].link = RUNNING;
     reset_end_up := node[e].link = RUNNING;
+    if ROUND_TRIP_HOLD_OFF then
+      old_to_peer := line[e].count + node[1 - e].pend_count;
+      peer_heard := false;
+    endif;
     reset_endpoint(e);
     hold_off_line(e);
     if flit_limit(e) > 0 then

@@ -34,7 +34,8 @@ model_set.msg-progress := FLIT_COUNT=3 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_D
   RX_PENDING=1 STRAY_CLAIMS=false CHECK_PROGRESS=true
 
 MODEL_LONE := FLIT_COUNT=3 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_DEPTH=1 OLD_FLITS=1 RX_PENDING=1 \
-  STRAY_CLAIMS=false CHECK_PROGRESS=false LONE_RESETS=true SKEWED_RESETS=true
+  STRAY_CLAIMS=false CHECK_PROGRESS=false LONE_RESETS=true LONE_RESET_OF_FIRST_UP=true \
+  ROUND_TRIP_HOLD_OFF=true SKEWED_RESETS=true
 
 model_file.msg-lone-sel := link_msg
 model_set.msg-lone-sel := $(MODEL_LONE) REPLAY_MODES=1
@@ -44,8 +45,8 @@ model_set.msg-lone-gbn := $(MODEL_LONE) REPLAY_MODES=0
 
 model_file.msg-lone-detect := link_msg
 model_set.msg-lone-detect := FLIT_COUNT=2 TX_FLITS=2 RX_FLITS=2 START_SEQ=15 LINE_DEPTH=1 OLD_FLITS=1 \
-  RX_PENDING=1 STRAY_CLAIMS=false CHECK_PROGRESS=false LONE_RESETS=true SKEWED_RESETS=true \
-  CHECK_DETECTION=true
+  RX_PENDING=1 STRAY_CLAIMS=false CHECK_PROGRESS=false LONE_RESETS=true LONE_RESET_OF_FIRST_UP=true \
+  ROUND_TRIP_HOLD_OFF=true SKEWED_RESETS=true CHECK_DETECTION=true
 
 model_file.pipe-beats2 := link_rx_pipe
 model_set.pipe-beats2 := FLIT_BEATS=2
