@@ -6,7 +6,7 @@ had only the requirements and the plan, and the specification written from
 it was reviewed again, before the receive-order and scheduler RTL, by a
 second reviewer who had no part in either. Both worked their cases by hand.
 The protocol models then checked the replay rules (see the verification
-page), and their one finding is the third table. A review of the RTL and its
+page), and their two findings are the third table. A review of the RTL and its
 tests found two more faults in the plan, which are the last table.
 Each row below is a fault shown with a concrete case, the fix taken, and the
 test or run that covers it. Test names are those of the regression list
@@ -188,6 +188,18 @@ Protocol models
        until retrain.
      - The same as R1: the receive hold-off after reset.
      - ``link_murphi_old_init``, ``link_init_full_line``
+   * - M2
+     - serious
+     - A is up and B, which has A's INIT, is not, when A alone is reset with
+       its flit 0 in the line. Every INIT A sends without ``init_seen`` is
+       lost. B comes up on the old flit 0, A comes up on one of B's last
+       INITs with ``init_seen`` set, and A's new flit 0 is discarded at B as
+       a duplicate and lost with no retrain.
+     - The hold-off must cover the round trip plus the reset skew, so A
+       drops B's last INITs and raises NO_INIT on B's first NOP.
+     - ``link_murphi_lone_start``, ``link_murphi_lone_start_init`` and each
+       at the formal size, and the message model's lone-reset runs with the
+       round-trip hold-off
 
 Code review
 -----------
