@@ -241,9 +241,12 @@ Coverage
 We measure line and branch coverage of the RTL in Verilator, because the
 simulator counts none. ``make coverage`` builds each testbench with line and
 user coverage (``--coverage-line --coverage-user``), runs the tests, merges
-the data and prints a table per RTL file. The target fails when line or branch
-coverage of the RTL as a whole is below 90%, when a run fails, when an
-exclusion is wrong or when a cover point is never hit. The figures below are
+the data and prints a table per RTL file. The link layer is a block of its
+own: its tests count for ``rtl/link`` alone and it has its own table and
+cover points (see its verification page). The target fails when line or
+branch coverage of the codec's RTL or of the link's is below 90%, when a run
+fails, when an exclusion is wrong or when a cover point is never hit, unless
+the exclusion file lists it as a known issue (``cover FILE LABEL``). The figures below are
 from the runs listed under "Runs".
 
 A line counts when Verilator places a coverage point on it, which it does for
@@ -445,8 +448,9 @@ longest top-level tests of the default build (``top_uc1_random``,
 ``top_uc2_rate`` and ``top_uc5_encoder``), which take 550, 145 and 190 CPU
 seconds in Verilator and about a quarter to a third of that in the
 simulator. The other tests reach everything those three cover. The link
-layer's tests (``link_*``, see its own verification page) also run in
-``make test-rest``, until the link's coverage joins CI. A test that
+layer's tests (``link_*``, see its own verification page) run in Verilator
+too, except the codec loopback, whose model holds both codecs and which
+runs in the simulator. A test that
 fails in either target fails CI, with the same closing-line rule and the
 same assertions, and ``make ci`` ends with one closing line over every test.
 

@@ -74,8 +74,9 @@ Plan review
      - A formal harness that may XOR any pattern into a flit can add a
        multiple of the CRC polynomial, so no-loss can never be proved.
      - The harness chooses per flit between poison and a single-bit flip.
-     - Not run yet: the link's formal proofs join at the block's closure
-       (listed in the README's known issues).
+     - ``formal-link_crc-prove`` (one flipped bit per beat is always
+       caught), ``formal-link_pair-order`` and ``formal-link_pair-progress``,
+       whose lines poison a beat or flip one bit, never a free pattern
    * - L7
      - minor
      - Every flit past the window sent its own go-back-N request, and each

@@ -1,15 +1,18 @@
 Accordion-FEC link layer verification
 =====================================
 
-The link layer is verified in four ways. The replay protocol was model-checked
-in Murphi before the receive-order and scheduler RTL was written. Every unit
-has a testbench of its own with an independent model. Two ``acf_link``
-instances run back to back against a transaction-level reference model,
-written from the specification alone, without the RTL. One
-test runs the link through two codecs. Bound checkers carry the units'
-invariants as concurrent assertions in every run. The link's tests are in the
-regression list with the codec's (names starting ``link_``), and CI runs them
-in the simulator.
+The link layer is verified in five ways. The replay protocol was
+model-checked in Murphi before the receive-order and scheduler RTL was
+written. Every unit has a testbench of its own with an independent model.
+Two ``acf_link`` instances run back to back against a transaction-level
+reference model, written from the specification alone, without the RTL, and
+one test runs the link through two codecs. SymbiYosys proves the units'
+invariants and, at bounded depth, delivery in order on two instances. Bound
+checkers carry the same properties as concurrent assertions in every unit
+and top-level test. The link's tests are in the regression list with the
+codec's (names starting ``link_``). CI runs them in Verilator, which
+measures the link's line and branch coverage and its cover points, except
+for the codec loopback, which runs in the simulator.
 
 Protocol models
 ---------------
@@ -32,18 +35,40 @@ of the RTL, at ``FLIT_BEATS`` 2 and 3.
 ================ ====================================== ========== ========
 Run              Sizes                                  States     Time
 ================ ====================================== ========== ========
-msg-small-sel    TX 2, RX 2, 3 flits across the wrap,   5,151,514  31 s
+msg-small-sel    TX 2, RX 2, 3 flits across the wrap,   5,151,363  166 s
                  two flits in the receiver, old flits
-msg-small-gbn    the same, go-back-N only               849,374    4 s
-msg-tx4-rx2      TX 4, RX 2, 3 flits, both modes        3,138,539  16 s
-msg-tx4-rx4      TX 4, RX 4, 3 flits, both modes        3,639,050  28 s
-msg-progress     TX 2, RX 2, liveness                   1,960,884  59 s
-pipe-beats2      FLIT_BEATS 2                           368,546    8 s
-pipe-beats3      FLIT_BEATS 3                           574,430    12 s
+msg-small-gbn    the same, go-back-N only               849,112    72 s
+msg-tx4-rx2      TX 4, RX 2, 3 flits, both modes        3,138,569  159 s
+msg-tx4-rx4      TX 4, RX 4, 3 flits, both modes        3,639,080  143 s
+msg-progress     TX 2, RX 2, liveness                   1,960,890  144 s
+msg-lone-sel     TX 2, RX 2, 3 flits, resets of one     4,698,262  131 s
+                 end (also of the end that came up
+                 first) and skewed resets of both,
+                 round-trip hold-off
+msg-lone-gbn     the same, go-back-N only               855,932    24 s
+msg-lone-detect  the same with 2 flits, both modes,     1,625,614  48 s
+                 detection liveness
+pipe-beats2      FLIT_BEATS 2                           368,546    36 s
+pipe-beats3      FLIT_BEATS 3                           574,430    57 s
 ================ ====================================== ========== ========
 
-``make model`` took 4 minutes 38 seconds on eight cores, compilation
-included. No run found a fault in the
+The times are of one ``make model`` run with two checker threads a run, on
+a machine loaded by other jobs, which took 22 minutes 48 seconds in all.
+Before the three lone-reset runs were added, ``make model`` took 4 minutes
+38 seconds on eight idle cores. The lone-reset runs add a reset of one end
+at any time, with old flits of both directions in the lines, a skewed reset
+of both, and the two retrain causes, after which the model resets both ends
+as the integrator would. They check that every lone reset made while the
+peer is up is detected (a liveness property like msg-progress), that no
+cause is raised without a lone reset, that the protocol layer never gets
+flits from two starts of its peer, and the data checks above up to the
+detection. The hold-off is modelled as a round trip: the reset end drops
+every flit its peer sent before the peer decided the first flit sent after
+the reset. Each new check failed on a copy of the model with a planted fault
+(both detection rules removed, no hold-off at a lone reset, an end that
+drops back to waiting on a bad flit, a hold-off that misses the skew, an
+end that comes up on traffic instead of raising NO_INIT).
+No run of the first seven found a fault in the
 rules of the specification. What the modeller had to decide is in the
 specification (the ack is one below the first claimed or empty slot, the
 gate stays closed until the first INIT is decided, the selective queue is
@@ -52,11 +77,16 @@ to fail on a copy of the model with a planted fault (an ack that ignores
 holes, a gate without the claim test, a receiver active before the INIT, no
 clamp on H, an unwritten good flit marked valid, both timers removed).
 
-The one counterexample on the protocol is an INIT with ``init_seen`` left in
-the line from an earlier start when both ends reset: one end comes up on it
-and the other never sees an INIT. The fix is the receive hold-off after reset
-(``INIT_HOLDOFF``), which the model leaves out. The counterexamples and their
-tests:
+The models found two faults in the protocol. The first is an INIT with
+``init_seen`` left in the line from an earlier start when both ends reset:
+one end comes up on it and the other never sees an INIT. The fix is the
+receive hold-off after reset (``INIT_HOLDOFF``). The second came with the
+lone resets: when the end that came up first is reset alone before its peer
+is up, and every INIT it sends without ``init_seen`` is lost, it can come up
+on one of the peer's last INITs while the peer comes up on its old flit 0,
+and its new flit 0 is lost. The specification closes it by making the
+hold-off cover the round trip, and the model with a one-way hold-off still
+shows it. The counterexamples and their tests:
 
 ================================== ==========================================
 Counterexample                     Test
@@ -123,7 +153,8 @@ Top-level testbench
 channel models with a settable delay (round trips of about 40 to 400 cycles)
 and random line-ready patterns. The channels break flits with bit flips,
 poison, cut flits and stray beats, at random rates or in bursts, and can aim
-at acks, requests, replays, NOPs and INITs. Every port of both ends is
+at acks, requests, replays, NOPs and INITs. The five unit checkers and
+the cover module are bound into both ends. Every port of both ends is
 recorded each cycle and checked 64 cycles later against the reference model
 (``dv/link/model``): every payload flit offered at either end leaves the
 other end exactly once, in order and bit-exact with the link's fields zero,
@@ -150,7 +181,8 @@ errors             ``err_crc``, ``err_poison``, ``err_cut``, ``err_stray``,
                    ``err_ignored``, ``err_dup``, ``err_past_window``,
                    ``err_req_drop``, ``err_queue_full``, ``err_ack``,
                    ``err_expiry``: one row each of the specification's error
-                   table, with its counter
+                   table, with its counter, and ``err_req_merge`` (repeated
+                   and out-of-order selective requests, a full queue)
 limits             ``full_replay`` (replay buffer full), ``wrap`` (several
                    times 1,024 flits), ``sel_toggle`` (SEL_EN off and on in
                    traffic), ``expiry_in_replay``, ``timer_idle``,
@@ -159,7 +191,7 @@ limits             ``full_replay`` (replay buffer full), ``wrap`` (several
 link start         ``init_full_line`` (old flits, an old INIT among them, in
                    both lines at reset), ``init_lost_a``, ``init_lost_b``,
                    ``init_lost_both``, ``init_seen_lost_a``,
-                   ``init_seen_lost_b``, ``reset_one``
+                   ``init_seen_lost_b``, ``reset_one``, ``up_on_traffic``
 one-end reset      ``restart_a_traffic``, ``restart_b_traffic`` (one end
                    reset alone in traffic), ``restart_a_idle``,
                    ``restart_b_idle`` (nothing outstanding),
@@ -205,6 +237,114 @@ order, and traffic also stops after an odd number of flits (review finding
 L3). ``link_loopback`` runs the default channel, ``_stall`` adds line stalls
 and delay, ``_heavy`` and ``_light`` change the error weights.
 
+Coverage
+--------
+
+``make coverage`` runs the link's unit and top-level tests in Verilator,
+counts their data for ``rtl/link`` alone and checks the link as a block of
+its own, beside the codec. In the CI run of this release the link's tests
+reached every one of its 162 lines and 301 branch arms. Three functions
+that run only at elaboration are excluded (``acf_link_clog2`` and the CRC's
+``times_x`` and ``crc_mask``). The formal-size unit and top-level tests
+have models of their own, because they reach arms that exist only at that
+size.
+
+The test plan's cover points are cover properties in
+``dv/link/checkers/acf_link_cover.sv``, bound into every ``acf_link`` of the
+top-level tests, and the units' checkers add a few of their own. Every one
+of the 53 was hit. The module has one point for each row of the
+specification's error table that a test can make (a corrupt header that
+passes the CRC cannot be made), each request kind sent, taken and dropped,
+a merged selective request and a full selective queue, a full window and a
+full replay buffer, an expiry during a replay, retrain, the sequence wrap at
+both ends, SEL_EN turned off and on in traffic, an INIT and a seen INIT
+lost, link up on an INIT and on traffic, a full line and an old INIT at
+start, both restart causes, and the hold-off ending while a flit is in the
+line. ``link_up_on_traffic`` was written for the one point no other test
+reached, an end that comes up on traffic because every INIT with
+``init_seen`` is lost.
+
+Proofs
+------
+
+``make formal`` runs nine SymbiYosys runs of the link at its formal size
+(``dv/link/formal``) beside the codec's, and CI runs them. Each run passes
+only when the prover says so. Every property is also a concurrent assertion
+in the units' checkers, which are bound in every unit and top-level test.
+
+The pair harness joins two ``acf_link`` instances back to back. Each line
+can poison any beat or flip exactly one bit of it, in any cycle and in both
+directions, and the protocol valid at each end is free. The lines are held
+ready, because free ready lines fit only very shallow bounds. The replay and
+re-request timeouts and SEL_EN are free constants per end, and the harness
+writes an INIT_HOLDOFF of 0 over APB first, which is safe because both lines
+start empty. Each payload flit carries its own index, so order and loss are
+checked without storing data. The CRC state of both ends is cut, and each
+verdict becomes "no bit of this flit was flipped", which the crc run proves
+for the real CRC. The unit runs leave every input of the unit free except
+for the assumptions named below, each of which is an assertion on the
+neighbouring unit in simulation.
+
+====================== ========= ========= =====================================
+Run                    Result    Depth     Property
+====================== ========= ========= =====================================
+link_crc-prove         proved    1 step    a flit from the transmit CRC path
+                                           passes the receive check exactly when
+                                           no bit was flipped, with at most one
+                                           flipped bit per beat
+link_tx_buf-prove      proved    unbounded at most TX_FLITS flits are held and
+                                           the send pointer stays within them,
+                                           the oldest held flit moves only to
+                                           one past a peer ack inside the sent
+                                           window, and no beat is written into
+                                           a held flit or the flit being read
+                                           (assumes the scheduler's
+                                           ``a_send_step`` and
+                                           ``a_sched_hold_on_held``)
+link_rx_order-prove    proved    unbounded the gate never claims a valid or
+                                           claimed slot and rows land only in
+                                           the writer's claimed slot,
+                                           ``H - D <= RX_FLITS``, a selective
+                                           request names a hole or H, and a
+                                           go-back-N request the first missing
+                                           number (assumes the check unit's
+                                           claim and result order)
+link_pair-order        passed    46        each end delivers the other's flits
+                                           in offer order, each exactly once,
+                                           bit-exact, never one not offered,
+                                           every flit released and not yet
+                                           delivered is valid in the peer's
+                                           window, and a reset of both ends
+                                           raises neither restart cause
+link_pair-progress     passed    52        with faults only before cycle 24
+                                           and both timeouts at 8, no flit
+                                           waits 32 cycles or more after the
+                                           later of its offer, clean lines and
+                                           both ends up
+link_pair-reach        covered   46        link up at 17, delivery after a bad
+                                           flit and after a replay at 29, a
+                                           full window at 36
+link_pair-wait         covered   52        a wait of 28 cycles is reachable
+link_tx_buf-cover,     covered   24        the unit runs' own reach points
+link_rx_order-cover
+====================== ========= ========= =====================================
+
+The unit proofs were shown not to be vacuous on copies of the RTL with one
+fault each (the ack window widened by one, the gate without its claim
+test), and each failed. The pair runs are bounded and reach no sequence
+number wrap. At the formal size four held flits and a round trip of about
+20 cycles deliver about one flit every four cycles, so two wraps (32 flits)
+need about 200 steps, while the order run's cost grows about 1.4 times a
+step and reaches 46 steps in about 2.5 minutes. An unbounded attempt on the
+pair (PDR) did not converge in 5 minutes. The wrap is covered by the unit
+proofs, which hold at every depth, and in simulation by ``link_wrap`` and
+the formal-size random tests. The progress bound of 32 cycles is close to
+the 52-step depth, so it shows that delivery resumes in the first cycles
+after the lines clear, not the specification's bound of two round trips
+plus ``REQ_TIMEOUT``, which ``link_burst_resume`` measures.
+In CI the nine runs took 7.5 minutes of wall time beside the codec's five,
+most of it the progress run.
+
 Mutants
 -------
 
@@ -214,16 +354,25 @@ against each unit's own test. 27 are killed, m48 and m62 change only the
 width of a zero extension and are proved equivalent by eqy, and m43 is
 waived: it changes the reset value of the scheduler's token type register,
 which is written in every issue cycle before its valid bit rises and is
-never read before.
+never read before. When the order unit grew, m46's line moved past its
+drawn number and has a twin, so the runner takes the nearest of several
+equal lines.
 
-Not run yet
------------
+Gate level
+----------
 
-* Line and branch coverage of the link's RTL, and its cover points. The
-  testbench builds in Verilator, but the link's tests run in the simulator
-  only until coverage joins CI.
-* The formal proofs of the plan (in-order delivery with nothing lost, no
-  held flit or slot overwritten, resumption within a bound) on two instances
-  at the formal size, and so review finding L6.
-* Layout, equivalence of a routed netlist and gate-level simulation of the
-  link layer.
+The synthesized netlist of the whole default-size block runs ``link_random``
+with two instances back to back and errors on both lines, and a reset test
+started from X checks every control output of both ends through resets of
+both and of one end (``make gate-link``, outside CI; the synthesis page
+gives the figures). The same reset test runs on the RTL as
+``link_reset_x``.
+
+Not run
+-------
+
+* The pair proofs are bounded at 46 and 52 steps and reach no sequence
+  number wrap, and the pair was not proved with free line ready (see
+  Proofs).
+* The codec loopback runs in the simulator only, so it adds nothing to the
+  coverage figures. The link's own tests reach every line and arm it does.
