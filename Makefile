@@ -277,19 +277,17 @@ SBY ?= sby
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
 
+# $(call formal_run,folder,run name,harness-task): one SymbiYosys task,
+# which passes only when the prover says so
+formal_run = mkdir -p $(FORMAL_DIR) && echo "formal: $(2)" && cd $(1) && TMPDIR=/tmp $(SBY) -f \
+  -d $(CURDIR)/$(FORMAL_DIR)/$(2) $(word 1,$(subst -, ,$(3))).sby $(word 2,$(subst -, ,$(3))) \
+  > $(CURDIR)/$(FORMAL_DIR)/$(2).log 2>&1 || { tail -n 20 $(CURDIR)/$(FORMAL_DIR)/$(2).log; exit 1; }
+
 formal-%:
-	@mkdir -p $(FORMAL_DIR)
-	@echo "formal: $*"
-	@cd dv/formal && TMPDIR=/tmp $(SBY) -f -d ../../$(FORMAL_DIR)/$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > ../../$(FORMAL_DIR)/$*.log 2>&1 \
-	  || { tail -n 20 ../../$(FORMAL_DIR)/$*.log; exit 1; }
+	@$(call formal_run,dv/formal,$*,$*)
 
 formal-link_%:
-	@mkdir -p $(FORMAL_DIR)
-	@echo "formal: link_$*"
-	@cd dv/link/formal && TMPDIR=/tmp $(SBY) -f -d ../../../$(FORMAL_DIR)/link_$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) > ../../../$(FORMAL_DIR)/link_$*.log 2>&1 \
-	  || { tail -n 20 ../../../$(FORMAL_DIR)/link_$*.log; exit 1; }
+	@$(call formal_run,dv/link/formal,link_$*,$*)
 
 # Coverage
 # Line and branch coverage of the RTL, measured in Verilator because the
