@@ -497,12 +497,14 @@ Step            8 cores, ``.ci/run``  2 cores, ``make ci``
 Total           25.8 min, 104 min     40.9 min, 80 min
 =============== ===================== =====================
 
-With the link layer, ``.ci/run`` in a fresh clone with an empty HOME on
-eight cores took 20.7 minutes and 117 CPU minutes: ``lint`` 84 s, ``elab``
-6 s, ``mutants`` 413 s (61 rows), ``formal`` 232 s, ``coverage`` 362 s,
-``test-rest`` 115 s (now with the link's 72 tests) and ``timing`` 24 s. The
-machine was otherwise idle, which explains most of the gain in coverage over
-the table. The two-core run was not repeated with the link layer.
+With the link layer, its coverage and its proofs, ``.ci/run`` in a fresh
+clone with an empty HOME on eight cores took 28.6 minutes and 161 CPU
+minutes: ``lint`` 68 s, ``elab`` 6 s, ``mutants`` 416 s (61 rows),
+``formal`` 398 s (14 runs, of which the link's progress run is the
+longest), ``coverage`` 674 s (now with the link's tests and their Verilator
+models), ``test-rest`` 117 s and ``timing`` 30 s. The machine was otherwise
+idle. An earlier run of the link layer without its coverage and proofs took
+20.7 minutes. The two-core run was not repeated with the link layer.
 
 The two-core run misses the half hour that CI aims at by about 11 minutes.
 Moving the three longest top-level tests to the simulator took 15 minutes
