@@ -498,11 +498,11 @@ Total           25.8 min, 104 min     40.9 min, 80 min
 =============== ===================== =====================
 
 With the link layer, its coverage and its proofs, ``.ci/run`` in a fresh
-clone with an empty HOME on eight cores took 28.6 minutes and 161 CPU
-minutes: ``lint`` 68 s, ``elab`` 6 s, ``mutants`` 416 s (61 rows),
-``formal`` 398 s (14 runs, of which the link's progress run is the
-longest), ``coverage`` 674 s (now with the link's tests and their Verilator
-models), ``test-rest`` 117 s and ``timing`` 30 s. The machine was otherwise
+clone with an empty HOME on eight cores took 26.2 minutes and 151 CPU
+minutes: ``lint`` 58 s, ``elab`` 5 s, ``mutants`` 380 s (61 rows),
+``formal`` 388 s (14 runs, of which the link's progress run is the
+longest), ``coverage`` 582 s (now with the link's tests and their Verilator
+models), ``test-rest`` 124 s and ``timing`` 30 s. The machine was otherwise
 idle. An earlier run of the link layer without its coverage and proofs took
 20.7 minutes. The two-core run was not repeated with the link layer.
 
