@@ -36,16 +36,17 @@ $(GATE_SYN_NETLIST): $(GATE_SOURCES)
 
 # The netlist's top becomes acf_top_netlist under the wrapper dv/gate/acf_top_gate.sv
 gate-netlist: $(filter $(GATE_SYN_NETLIST),$(GATE_NETLIST))
+	$(call gate_copy,$(TOP),$(GATE_NETLIST))
+
+# $(call gate_copy,top,netlist): checks that the netlist and the cell models
+# are there, then copies the netlist with its top renamed to top_netlist
+# into the build folder
+define gate_copy
 	@mkdir -p $(GATE_DIR)
-	@[ -f "$(GATE_NETLIST)" ] || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@[ -f "$(2)" ] || { echo "gate: no netlist $(2)"; exit 1; }
 	@missing=0; for file in $(GATE_CELL_MODELS); do \
 	  [ -f "$$file" ] || { echo "gate: missing cell model $$file"; missing=1; }; \
 	done; exit $$missing
-	$(call gate_copy,$(TOP),$(GATE_NETLIST))
-
-# $(call gate_copy,top,netlist): the netlist with its top renamed to
-# top_netlist, in the build folder
-define gate_copy
 	@sed 's/^module $(1)(/module $(1)_netlist(/' $(2) > $(GATE_DIR)/$(1)_netlist.v
 	@grep -q '^module $(1)_netlist(' $(GATE_DIR)/$(1)_netlist.v \
 	  || { echo "gate: no module $(1) in $(2)"; exit 1; }
@@ -104,11 +105,6 @@ $(GATE_LINK_SYN_NETLIST): $(GATE_LINK_SOURCES)
 	@$(MAKE) --no-print-directory synth SYN_TOP=acf_link SYN_FLIST=rtl/acf_link.f
 
 gate-link-netlist: $(filter $(GATE_LINK_SYN_NETLIST),$(GATE_LINK_NETLIST))
-	@mkdir -p $(GATE_DIR)
-	@[ -f "$(GATE_LINK_NETLIST)" ] || { echo "gate: no netlist $(GATE_LINK_NETLIST)"; exit 1; }
-	@missing=0; for file in $(GATE_CELL_MODELS); do \
-	  [ -f "$$file" ] || { echo "gate: missing cell model $$file"; missing=1; }; \
-	done; exit $$missing
 	$(call gate_copy,acf_link,$(GATE_LINK_NETLIST))
 
 # The CRC vectors come from the test's own generator, as in the regression
