@@ -1,0 +1,11 @@
++incdir+include
+lib/acf_sync_bit.v
+lib/acf_reset_sync.v
+lane/acf_lane_tx.v
+lane/acf_lane_regs.v
+lane/acf_lane_rx_stat.v
+lane/acf_lane_align.v
+lane/acf_lane_deskew.v
+lane/acf_lane_remap.v
+lane/acf_lane_cdc_fifo.v
+lane/acf_lane.v
