@@ -223,8 +223,10 @@ test-rest:
 
 # Synthesis of the full-size default build, then timing at both corners
 SYN_TOP ?= $(TOP)
-SYN_FLIST ?= $(if $(filter acf_link%,$(SYN_TOP)),rtl/acf_link.f,rtl/acf.f)
-SYN_SDC ?= syn/acf_top.sdc
+SYN_FLIST ?= $(if $(filter acf_link%,$(SYN_TOP)),rtl/acf_link.f,$(if $(filter \
+  acf_lane%,$(SYN_TOP)),rtl/acf_lane.f,rtl/acf.f))
+# The lane block has two clocks, so it has constraints of its own
+SYN_SDC ?= $(if $(filter acf_lane%,$(SYN_TOP)),syn/acf_lane.sdc,syn/acf_top.sdc)
 SYN_EFFORT ?= medium
 SYN_DIR = $(BUILD)/synth/$(SYN_TOP)
 

@@ -25,3 +25,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'CRC_POLY'"
 lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'TX_FLITS'"
 lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'RX_FLITS'"
 lint_off -rule UNUSEDPARAM -file "*rtl/link/acf_link_*.v" -match "*'CRC_W'"
+
+// Lane block: the same holds for its include file and for the parameter
+// list that every lane unit takes from the top.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/acf_lane_defs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'SPARE_LANES'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'AM_PERIOD'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'SKEW_WORDS'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'FIFO_DEPTH'"
+lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'DATA_LANES'"
