@@ -75,7 +75,7 @@
 #define ACF_LANE_IRQ_EN_CONFIG_ERR_SHIFT 5u  /* a REPAIR write was ignored */
 #define ACF_LANE_IRQ_EN_CONFIG_ERR_MASK 0x00000020u
 
-#define ACF_LANE_REPAIR 0x018u  /* RW: Failed physical lanes, one byte per spare; written only in TRAIN */
+#define ACF_LANE_REPAIR 0x018u  /* RW: Failed physical lanes, one byte per spare; written only while TRAIN is requested and in force */
 #define ACF_LANE_REPAIR_LANE0_SHIFT 0u  /* failed physical lane of spare 0 */
 #define ACF_LANE_REPAIR_LANE0_MASK 0x0000003Fu
 #define ACF_LANE_REPAIR_EN0_SHIFT 7u  /* spare 0 in use */

@@ -213,10 +213,14 @@ labels, and every beat after it follows the new mode. STATUS.TX_PENDING is
 high from the write until that marker's beat 0, and STATUS.TX_MODE shows the
 mode in force. A write of the same value changes nothing.
 
-A repair set may be changed only while CTRL.TX_ACTIVE is 0. A REPAIR write
-while CTRL.TX_ACTIVE is 1, or one that names a lane twice or a lane number at
-or above PHYS_LANES among its enabled fields, is ignored, leaves REPAIR as it
-was, and sets the sticky cause CONFIG_ERR. Lane reversal and other wiring
+A repair set may be changed only in TRAIN, requested and in force. A REPAIR
+write while CTRL.TX_ACTIVE or STATUS.TX_MODE is 1, or one that names a lane
+twice or a lane number at or above PHYS_LANES among its enabled fields, is
+ignored, leaves REPAIR as it was, and sets the sticky cause CONFIG_ERR. So a
+marker that changes the labels always follows TRAIN beats, and no data beat
+sent before it waits in a delay line when the receiver's lanes unlock on the
+new labels. To repair a working link, software writes CTRL.TX_ACTIVE = 0,
+waits for STATUS.TX_PENDING to fall, then writes REPAIR. Lane reversal and other wiring
 orders need no transmit setting, because the receiver places lanes by label.
 
 Receive, per lane
@@ -462,7 +466,7 @@ more failed lanes than spares           lanes with no source erased in every bea
 FIFO full                               beat dropped, counted, sticky OVERFLOW,
                                         delivery resumes at the next DATA_SOC
 illegal repair set, or a repair write   ignored, sticky CONFIG_ERR
-while CTRL.TX_ACTIVE is 1
+outside TRAIN
 read of the PHY side in reset, without  ``pslverr``
 answer within 64 cycles, or after such
 a time-out before its answer

@@ -281,7 +281,7 @@ module acf_lane_regs #(
       pwdata[CAUSES-1:0] : {CAUSES{1'b0}};
 
   // Repair set as written, with its check: no enabled lane named twice or
-  // out of range, and transmit in TRAIN
+  // out of range, and TRAIN requested and in force
   reg [REPAIR_W-1:0] repair_written;
   reg repair_illegal;
   integer field;
@@ -299,7 +299,7 @@ module acf_lane_regs #(
       end
     end
 
-    repair_illegal = reg_tx_active_q;
+    repair_illegal = reg_tx_active_q || tx_mode;
     for (field = 0; field < SPARE_LANES; field = field + 1) begin
       if (repair_written[field*REPAIR_FIELD_W+LANE_IDX_W]) begin
         if (repair_written[field*REPAIR_FIELD_W+:LANE_IDX_W] >= LANE_END) repair_illegal = 1'b1;

@@ -480,7 +480,7 @@ module tb_lane_regs;
           lane[j] = strb[j] ? data[8*j+:6] : m_repair_lane[j];
           en[j]   = strb[j] ? data[8*j+7] : m_repair_en[j];
         end
-        illegal = m_tx_active;
+        illegal = m_tx_active || tx_mode;
         for (int j = 0; j < SPARE_LANES; j++) begin
           if (en[j] && lane[j] >= PHYS_LANES) illegal = 1;
           for (int k = j + 1; k < SPARE_LANES; k++)
