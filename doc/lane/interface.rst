@@ -174,9 +174,11 @@ Modes
 
 The transmitter has two modes, TRAIN (reset value) and ACTIVE, set by
 CTRL.TX_ACTIVE, and a free-running beat counter that places the markers.
-``phy_tx_data`` is zero while ``rst_n`` is low, and the first marker starts
-in the fourth cycle after reset ends. Markers then follow every
-``AM_PERIOD`` cycles whatever the mode.
+``phy_tx_data`` is zero while ``rst_n`` is low. Counting as cycle 1 the
+cycle that begins at the first rising edge of ``clk`` with ``rst_n`` high,
+``phy_tx_data`` holds marker beat 0 in cycle 4, and cycles 1 to 3 carry
+TRAIN beats. Markers then follow every ``AM_PERIOD`` cycles whatever the
+mode.
 
 * TRAIN: every data and spare lane carries its PRBS, the framing lane
   carries TRAIN, and ``tx_in_ready`` is low.
