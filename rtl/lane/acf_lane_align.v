@@ -113,6 +113,7 @@ module acf_lane_align #(
   // PRBS check
   reg [PRBS_W-1:0] aln_prbs_q;
   reg aln_seeded_q;
+  reg aln_placed_q;
   reg [LANE_W-1:0] aln_diff_q;
   reg [COUNT_STAGES*PRBS_ERR_W-1:0] aln_errs_q;
 
@@ -381,8 +382,17 @@ module acf_lane_align #(
     else if (marker_first) aln_seeded_q <= 1'b1;
   end
 
+  // The output register follows a new delay one cycle after placement, and
+  // the counts reach prbs_errs RMP_CHECK_LAG cycles later. So a word is
+  // compared only when the lane was placed before and while it was output,
+  // or the last words taken at the old delay would count as errors.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aln_placed_q <= 1'b0;
+    else aln_placed_q <= aligned;
+  end
+
   always @(posedge clk) begin
-    if (marker_beat || !aln_seeded_q) aln_diff_q <= {LANE_W{1'b0}};
+    if (marker_beat || !aln_seeded_q || !aln_placed_q || !aligned) aln_diff_q <= {LANE_W{1'b0}};
     else aln_diff_q <= aln_out_word_q ^ prbs_word(aln_prbs_q);
   end
 
