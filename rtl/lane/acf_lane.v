@@ -79,7 +79,8 @@ module acf_lane #(
   output wire pslverr;
 
   // Reset domains of the receive half. Either reset asserts both at once,
-  // and each leaves reset in its own clock.
+  // and each leaves reset in its own clock. The FIFO takes the reset ports
+  // directly and synchronizes them on each side itself.
   wire rx_any_rst_n;
   wire phy_rst_n;
   wire rx_rst_n;
@@ -374,12 +375,12 @@ module acf_lane #(
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .wr_clk(phy_rx_clk),
-      .wr_rst_n(phy_rst_n),
+      .wr_rst_n(rx_any_rst_n),
       .wr_en(rmp_wr_en),
       .wr_data(rmp_wr_data),
       .wr_full(fifo_full),
       .rd_clk(clk),
-      .rd_rst_n(rx_rst_n),
+      .rd_rst_n(rx_any_rst_n),
       .rd_valid(fifo_rd_valid),
       .rd_data(fifo_rd_data)
   );
