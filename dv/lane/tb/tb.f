@@ -1,0 +1,8 @@
++incdir+.
+../model/acf_lane_model_pkg.sv
+acf_lane_if.sv
+acf_lane_tb_pkg.sv
+../tests/acf_lane_tests_pkg.sv
+../tests/acf_lane_tests_config_pkg.sv
+../tests/acf_lane_tests_house_pkg.sv
+tb_lane.sv
