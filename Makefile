@@ -15,10 +15,11 @@ SLANG ?= slang
 
 # Design and shipped builds (one file list each in rtl/), and the top of each
 TOP := acf_top
-BUILDS := acf acf_min acf_link
+BUILDS := acf acf_min acf_link acf_lane
 build_top.acf := acf_top
 build_top.acf_min := acf_top
 build_top.acf_link := acf_link
+build_top.acf_lane := acf_lane
 MACRO_MODELS := dv/models/fakeregfile_128x64.v
 MACRO_MODULES := fakeregfile_128x64
 RESET_PORT := rst_n
