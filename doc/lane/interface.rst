@@ -352,8 +352,10 @@ with another or lost without a status.
 * An undecodable symbol that comes at most 8 beats after the previous one
   (counting non-marker beats at the delay line outputs, so that 1 means the
   next beat) stops delivery at once. That beat is not delivered, and delivery
-  stays stopped as if the framing lane had no source until the framing lane
-  has passed a marker check (a good marker) after the stop.
+  stays stopped as if the framing lane had no source up to the first marker
+  after the stop whose check on the framing lane is good. The rule holds in
+  beat order: beats sent before that marker stay stopped, and delivery may
+  resume with the beats after it.
 * After any break in delivery, nothing is delivered until the next DATA_SOC,
   which is delivered. Breaks are: the end of a restart or of a reset of the
   receive half, the framing lane getting a source again, the end of a stop,

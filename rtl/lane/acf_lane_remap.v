@@ -316,6 +316,8 @@ module acf_lane_remap #(
   wire rmp_deliver_c;
   wire rmp_open_next_c;
   wire rmp_stop_next_c;
+  wire rmp_marker_end_c;
+  reg  rmp_good_since_q;
 
   // The FIFO's full flag is a register that does not yet count the write
   // of this cycle, so the write stage holds the request and the FIFO
@@ -334,19 +336,26 @@ module acf_lane_remap #(
   assign rmp_deliver_c = rmp_symbol_c && !rmp_second_c &&
       (rmp_soc_s2 || (rmp_open_c && (rmp_cont_s2 || rmp_bad_s2)));
   assign rmp_open_next_c = rmp_up_c && !rmp_second_c && (rmp_open_c || (rmp_symbol_c && rmp_soc_s2));
+  // A stop ends at the marker whose check was good, when that marker passes
+  // the write stage, so the beats sent before it stay stopped. Its check
+  // comes ALN_MARK_LAG cycles after its sync beat leaves the shifter, before
+  // its last beat reaches this stage, and the flag is cleared there.
+  assign rmp_marker_end_c = rmp_marker_s2 && !rmp_marker_s1;
   assign rmp_stop_next_c = !dsk_restart && rmp_fsrc_s2 &&
-      (rmp_second_c || (rmp_stop_q && !rmp_fgood_c));
+      (rmp_second_c || (rmp_stop_q && !(rmp_marker_s2 && (rmp_good_since_q || rmp_fgood_c))));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rmp_wr_q   <= 1'b0;
+      rmp_wr_q <= 1'b0;
       rmp_open_q <= 1'b0;
       rmp_stop_q <= 1'b0;
+      rmp_good_since_q <= 1'b0;
       rmp_left_q <= {LEFT_W{1'b0}};
     end else begin
-      rmp_wr_q   <= rmp_deliver_c;
+      rmp_wr_q <= rmp_deliver_c;
       rmp_open_q <= rmp_open_next_c;
       rmp_stop_q <= rmp_stop_next_c;
+      rmp_good_since_q <= (rmp_good_since_q || rmp_fgood_c) && !rmp_marker_end_c;
       if (dsk_restart) begin
         rmp_left_q <= {LEFT_W{1'b0}};
       end else if (rmp_undecodable_c) begin

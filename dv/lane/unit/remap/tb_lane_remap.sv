@@ -164,6 +164,7 @@ module tb_lane_remap;
   int m_erased;
   bit m_open;
   bit m_stop;
+  bit m_good_since;
   int m_left;
   bit m_source_before;
   bit e_check;
@@ -181,6 +182,7 @@ module tb_lane_remap;
     m_pending = 1'b0;
     m_open = 1'b0;
     m_stop = 1'b0;
+    m_good_since = 1'b0;
     m_left = 0;
     m_source_before = 1'b0;
     e_check = 1'b0;
@@ -271,7 +273,9 @@ module tb_lane_remap;
         (open_now && (class_id == CLASS_DATA || class_id == CLASS_BAD)));
     fsel = source(FL, cycle);
     good = fsel >= 0 && aln_good_marker[fsel];
-    stop_next = !dsk_restart && framing_source && (second || (m_stop && !good));
+    // A stop ends when the marker whose check was good passes this stage
+    stop_next = !dsk_restart && framing_source &&
+        (second || (m_stop && !(h_marker[slot(beat)] && (m_good_since || good))));
     for (int l = 0; l < data_lanes; l++) begin
       erase[l] = src[l] < 0 || h_err[slot(beat)][src[l]] || h_erase[slot(beat+1)][l];
       data[l*LANE_W+:LANE_W] = src[l] < 0 ? 'x : h_word[slot(beat)][src[l]*LANE_W+:LANE_W];
@@ -300,6 +304,7 @@ module tb_lane_remap;
     m_erased = $countones(erase);
     m_open = up && !second && (open_now || (symbol && class_id == CLASS_SOC));
     m_stop = stop_next;
+    m_good_since = (m_good_since || good) && !(h_marker[slot(beat)] && !h_marker[slot(beat+1)]);
     if (dsk_restart) m_left = 0;
     else if (undecodable) m_left = UNDECODABLE_WINDOW;
     else if (!h_marker[slot(beat)] && m_left > 0) m_left--;
