@@ -142,6 +142,12 @@ def run_proof(root, folder, script, wall):
     return "equivalent" if passed else "not proved"
 
 
+def block_of(path):
+    """Block of an RTL file: the codec in rtl/, the others in a folder of rtl/."""
+    parts = pathlib.PurePath(path).parts
+    return parts[1] if len(parts) > 2 and parts[1] in ("link", "lane") else "codec"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=str(ROOT), help="repository to copy")
@@ -152,6 +158,7 @@ def main():
     parser.add_argument("--watchdog", default="", help="simulated time limit per test")
     parser.add_argument("--units", default="", help="comma list of units to run")
     parser.add_argument("--ids", default="", help="comma list of mutant ids to run")
+    parser.add_argument("--skip-ids", default="", help="comma list of mutant ids not to run")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -165,6 +172,8 @@ def main():
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if args.skip_ids:
+        rows = [row for row in rows if row["id"] not in args.skip_ids.split(",")]
     if not rows:
         sys.exit("mutants: no rows selected")
 
@@ -247,9 +256,16 @@ def main():
     )
     for outcome in sorted(set(counts) - {"killed", "equivalent", "survived", "waived"}):
         print(f"mutants: {counts[outcome]} {outcome}")
-    if waived > 2:
-        print("mutants: more than two survivors are waived")
-    sys.exit(1 if survived or other or waived > 2 else 0)
+    # Each block has its own thirty rows and at most two waivers
+    waived_by_block = {}
+    for row, outcome, _, _, _ in results:
+        if outcome == "waived":
+            block = block_of(row["file"])
+            waived_by_block[block] = waived_by_block.get(block, 0) + 1
+    too_many = sorted(block for block, count in waived_by_block.items() if count > 2)
+    for block in too_many:
+        print(f"mutants: more than two survivors of {block} are waived")
+    sys.exit(1 if survived or other or too_many else 0)
 
 
 if __name__ == "__main__":

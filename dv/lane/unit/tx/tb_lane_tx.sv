@@ -34,6 +34,7 @@ module tb_lane_tx;
   logic tx_in_ready;
   logic tx_in_soc = 1'b0;
   logic [BEAT_W-1:0] tx_in_data = '0;
+  int quiet_cycles = 0;
   logic reg_tx_active = 1'b0;
   logic [REPAIR_W-1:0] reg_repair = '0;
   logic tx_pending;
@@ -366,6 +367,8 @@ module tb_lane_tx;
       reg_repair = reverted.repair;
       revert_next = 0;
       reverts++;
+    end else if (quiet_cycles > 0) begin
+      quiet_cycles--;
     end else if (!hold_config) begin
       bit near;
       near = beat >= AM_PERIOD - 6;
@@ -469,7 +472,12 @@ module tb_lane_tx;
     reset_left = 0;
     model_reset();
 
-    // Reset from the random start state
+    // Reset from the random start state, with the requests at their reset
+    // values and held there for the first cycles, in which nothing may be
+    // pending
+    reg_tx_active = 1'b0;
+    reg_repair = '0;
+    quiet_cycles = 6;
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     step();
