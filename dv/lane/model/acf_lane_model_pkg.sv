@@ -746,6 +746,8 @@ package acf_lane_model_pkg;
     longint phase[PHYS_LANES];
     int bad[PHYS_LANES];
     longint may_from[PHYS_LANES];
+    // Receive word of the lane's latest channel fault
+    longint fault_j[PHYS_LANES];
     bit [22:0] prbs[PHYS_LANES];
     bit prbs_valid[PHYS_LANES];
     longint prbs_errors[PHYS_LANES];
@@ -806,6 +808,7 @@ package acf_lane_model_pkg;
         deadline[r] = NEVER;
         lock_from[r] = NEVER;
         may_from[r] = NEVER;
+        fault_j[r] = -1;
         prbs_valid[r] = 0;
         prbs_errors[r] = 0;
         prbs_unsure[r] = 0;
@@ -1077,6 +1080,7 @@ package acf_lane_model_pkg;
         int r;
         f = line.faults.pop_front();
         r = f.lane;
+        fault_j[r] = f.j;
         if (in_reset) continue;
         case (state[r])
           LANE_ON: if (may_from[r] == NEVER) may_from[r] = t;
@@ -1102,7 +1106,9 @@ package acf_lane_model_pkg;
         loss = (loss_markers == 0) ? 1 : loss_markers;
         if (errors <= sync_tolerance && l == label[r]) begin
           bad[r] = 0;
-          if (clean(r, x)) may_from[r] = NEVER;
+          // A marker sent before the fault reached the lane clears nothing
+          if (clean(r, x) && (LANE_W * (t - 3) + delay[r]) / LANE_W >= fault_j[r])
+            may_from[r] = NEVER;
           if (label[r] == FRAMING_LABEL && dstate == DS_STOP && framing_source() == r)
             dstate = DS_WAIT;
         end else if (errors <= sync_tolerance && l >= 0) begin
@@ -1358,6 +1364,16 @@ package acf_lane_model_pkg;
     endfunction
   endclass
 
+  // A delivered beat and the expected beat it matched, kept for fault tests
+  typedef struct {
+    longint t;
+    longint id;
+    int kind;
+    bit soc;
+    mask_t erase;
+    mask_t changed;
+  } rx_kept_t;
+
   //--------------------------------------------------------------------
   // In-order comparison of rx_out with the expected beats
   //--------------------------------------------------------------------
@@ -1387,6 +1403,10 @@ package acf_lane_model_pkg;
     realtime clean_at;
     longint search_limit;
 
+    // Matched beats, kept while keep_beats is set
+    bit keep_beats;
+    rx_kept_t kept[$];
+
     function new(string name, acf_lane_rx_model model);
       this.name = name;
       this.model = model;
@@ -1407,6 +1427,7 @@ package acf_lane_model_pkg;
       clean_armed = 0;
       search_limit = 4 * AM_PERIOD + 256;
       clear_latency();
+      keep_beats = 0;
     endfunction
 
     // Counts of a new part of a test; beats still expected stay
@@ -1502,6 +1523,16 @@ package acf_lane_model_pkg;
         end
       end
       it = model.items.pop_front();
+      if (keep_beats) begin
+        rx_kept_t m;
+        m.t = it.t;
+        m.id = it.id;
+        m.kind = it.kind;
+        m.soc = s.soc;
+        m.erase = s.erase;
+        m.changed = it.changed;
+        kept.push_back(m);
+      end
       if (found > 0) begin
         resumes++;
         acf_lane_log::check(

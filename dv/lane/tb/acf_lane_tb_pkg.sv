@@ -95,6 +95,9 @@ package acf_lane_tb_pkg;
     bit flagged[longint];
     int flag_ppm;
 
+    // Receive words replaced outright, after mode and bit errors
+    word_t forced[longint];
+
     line_t out_words[$];
     bit [PHYS_LANES-1:0] out_flags[$];
     longint out_j[$];
@@ -229,6 +232,11 @@ package acf_lane_tb_pkg;
       flagged[key(j, lane)] = 1;
     endfunction
 
+    // Receive word j of a lane replaced by a value
+    function void force_word(int lane, longint j, word_t value);
+      forced[key(j, lane)] = value;
+    endfunction
+
     function void clear_faults();
       for (int r = 0; r < PHYS_LANES; r++) begin
         set_mode(r, CH_NORMAL);
@@ -267,6 +275,10 @@ package acf_lane_tb_pkg;
           chosen_flips += $countones(chosen[k]);
           record.bits_flipped += $countones(chosen[k]);
           chosen.delete(k);
+        end
+        if (forced.exists(k)) begin
+          w = forced[k];
+          forced.delete(k);
         end
         rx_line[LANE_W*r+:LANE_W] = w;
         rx_flags[r] = 0;
@@ -541,9 +553,10 @@ package acf_lane_tb_pkg;
   //   check(condition, message)        one counted check
   //   set_clock(e, period_ns, start)    clk period of end e and its first edge
   //   set_rx_phase(e, ns)               phy_rx_clk of end e behind the far clk
+  //   stop_clock(e, ns)                 clk of end e held high for about ns
   //   channel[d]                        settings of direction d, see
   //                                     acf_lane_channel (skew, wiring, modes,
-  //                                     errors, flags, slips)
+  //                                     errors, flags, slips, forced words)
   //   model[d], scoreboard[d], tx[d]    reference model of direction d
   // Resets go through these tasks, so that the model sees them.
   //--------------------------------------------------------------------
@@ -1009,6 +1022,27 @@ package acf_lane_tb_pkg;
           set_tx_mode(END_A, 1);
           set_tx_mode(END_B, 1);
         join
+    endtask
+
+    //------------------------------------------------------------------
+    // Clock gating
+    //------------------------------------------------------------------
+    // End e's clk, and with it the far end's phy_rx_clk, held high for
+    // about ns. The far end's phy_rx_clk must follow with a delay below
+    // half a period (set_rx_phase), because the top picks its edge from
+    // the period in force at the stopping edge.
+    bit clock_stopped[2];
+
+    task stop_clock(int e, real ns);
+      real nominal;
+      nominal = vif[e].clk_period;
+      @(negedge vif[e].clk);
+      clock_stopped[e]  = 1;
+      vif[e].clk_period = 2.0 * ns;
+      @(posedge vif[e].clk);
+      vif[e].clk_period = nominal;
+      #(ns);
+      clock_stopped[e] = 0;
     endtask
 
     task finish();

@@ -186,6 +186,8 @@ module tb_lane;
     env.running = 1;
     acf_lane_tests_pkg::run_test(name, env, known);
     if (!known) acf_lane_tests_house_pkg::run_house_test(name, env, known);
+    if (!known) acf_lane_tests_fault_pkg::run_fault_test(name, env, known);
+    if (!known) acf_lane_tests_clock_pkg::run_clock_test(name, env, known);
     if (!known) acf_lane_log::error($sformatf("unknown test %s", name));
     report();
     $finish;
