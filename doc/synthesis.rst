@@ -533,6 +533,179 @@ Flop without reset                  Outcome
 An inverter on ``rx_out_data[5]`` changed to a buffer failed
 ``gate-link-sim`` (200 flits) on every delivered flit.
 
+Lane block
+----------
+
+The lane block has two clocks, ``clk`` and ``phy_rx_clk``, both at 360 MHz,
+so it has constraints of its own (``syn/acf_lane.sdc``). ``make synth
+SYN_TOP=acf_lane`` takes the file list ``rtl/acf_lane.f`` and these
+constraints from the top's name, and so does ``make synth`` for each unit
+of the block. ``SYN_PLACE=1`` places and repairs the netlist as for the
+other blocks, and the placed figure is the one we quote.
+
+Each unit is synthesized alone at its default parameters, for example
+``make synth SYN_TOP=acf_lane_align``. A unit alone is timed against the
+clock ports it has. The FIFO has two, and ``wr_clk`` is timed as
+``phy_rx_clk`` and ``rd_clk`` as ``clk``. Every other unit has one port
+named ``clk`` and gets that clock alone, whichever clock drives it in the
+block, so its ports that cross to the other clock are timed as ordinary
+ports there. One alignment unit is one lane, and the block holds 35 of
+them.
+
+Constraints
+~~~~~~~~~~~
+
+Both clocks have a period of 2,777 ps and 50 ps of setup uncertainty, and
+the ports have the decoder's delays (20% of the period late, 2% early for
+inputs and 0 for outputs). ``phy_rx_data``, ``phy_rx_err`` and
+``phy_rx_rst_n`` are timed against ``phy_rx_clk``, and every other port
+against ``clk``. As for the decoder, the reset trees get their buffers only
+in layout, so before that we time data pins only. The clear pins of the
+four reset synchronizers (the top's two and the FIFO's two) are the
+exception, because they take a reset released in the other clock and are
+bounded as crossings.
+
+================================== ======================================= ===========================================
+Exception                          Paths                                   Reason
+================================== ======================================= ===========================================
+Asynchronous clock groups, paths   between ``clk`` and ``phy_rx_clk``      no fixed phase or frequency relation, and
+kept                                                                       the paths stay so that the limits below
+                                                                           can bound them
+No hold check, each way            between the two clocks                  the edges meet at any phase
+False path                         to the clear pins of every register but unbuffered reset trees before layout
+                                   the reset synchronizers
+Limit to each synchronizer's first FIFO pointers both ways, configuration, a gray pointer never has two bits in
+flop                               read and cause toggles and their        flight when it is sampled
+                                   acknowledges, status levels
+Limit through ``reg_cfg_data`` and configuration record and read tag into  held from the toggle until it is
+``reg_rd_tag``                     ``phy_rx_clk``                          acknowledged, and taken two synchronizer
+                                                                           flops after it
+Limit through ``rxs_rd_tag`` and   the answer to a read into ``clk``       held until the next request, and taken two
+``rxs_rd_data``                                                            synchronizer flops after its toggle
+Limit from the FIFO's storage      FIFO entries into ``clk``, when they    an entry is written before the pointer that
+                                   are flops                               shows it enters the synchronizer
+Limit to the reset synchronizers'  each reset into the four reset          released in the other clock, and again in
+clear pins                         synchronizers                           their own by two flops
+================================== ======================================= ===========================================
+
+Each limit is one period (2,777 ps) and leaves out clock latency, so that
+after the clock tree it still bounds the data path alone. The clock groups
+keep their paths (``-allow_paths``) because the timer otherwise drops a
+maximum delay between two clock groups, and the crossing would go
+unchecked. A path between the clocks that no limit named would then be
+timed as if the clocks were related. On the netlist of ``make synth
+SYN_TOP=acf_lane`` we listed every path from one clock to the other with
+the timer, and each one ended under a limit: the 26 synchronizer inputs,
+the registers of the receive half that take the configuration record and
+the read tag, the registers of the register unit that take the answer, and
+the reset synchronizers. At the default FIFO_DEPTH of 16 the FIFO's storage
+is register-file macros, whose ports each have their own clock, so the
+storage limit finds nothing there.
+
+Results
+~~~~~~~
+
+=================== ======= ========= ====== ====== ======== ====== ======== ======
+Unit                Cells   Registers Area   Macros Setup,   Setup, Hold,    Hold,
+                                      (um2)         no wires placed no wires placed
+=================== ======= ========= ====== ====== ======== ====== ======== ======
+acf_lane_tx         7,563   1,752     1,200  0      +1,311   +1,183 +35.0    +35.9
+acf_lane_regs       842     211       135    0      +1,392   +1,359 +30.8    +30.8
+acf_lane_rx_stat    20,505  4,063     3,002  0      +851     +613   +30.8    +31.3
+acf_lane_align      1,013   246       155    0      +1,336   +1,139 +21.7    +22.0
+acf_lane_deskew     1,378   323       212    0      +1,356   +1,308 +32.2    +33.7
+acf_lane_remap      15,257  2,555     2,330  0      +1,579   +1,557 +21.7    +21.7
+acf_lane_cdc_fifo   149     47        1,677  6      +1,551   +1,523 +12.8    +13.8
+acf_lane            80,331  17,565    14,085 6      -2,878   +652   -2.2     -0.4
+=================== ======= ========= ====== ====== ======== ====== ======== ======
+
+Setup slack is the worst at the slow corner and hold slack the worst at the
+fast corner, in ps, over every path group, crossings and recovery included.
+Each row comes from ``make synth SYN_TOP=UNIT``, then the same with
+``SYN_PLACE=1``, on the current RTL. A unit takes a few seconds and the
+whole block about 40 s without placement and 100 s with it.
+
+Without wires the whole block misses setup only where ``rst_n`` enters the
+four reset synchronizers, through the AND with ``phy_rx_rst_n``. The port
+also reaches 1,563 clear pins of the transmitter and the register unit
+directly, and the net is slow without its buffers (-2,878 ps). Placement
+buffers it, and these paths then meet. The worst data path without wires
+meets by 860 ps.
+
+The only miss after placement is hold at the FIFO's macros, from the
+remap's write register to the macros' write-data pins (-0.4 ps, -2.2 ps
+without wires). It is the decoder's case (see Hold): the macro asks for
+50 ps of hold, and layout repairs it after the clock tree.
+
+================= =============================================================
+Unit              Worst setup path (placed)
+================= =============================================================
+acf_lane_tx       ``tx_next_repair_q[13]`` to ``tx_label_q[91]`` (27 cells)
+acf_lane_regs     ``paddr[9]`` to ``apb_rdata_q[12]`` (12 cells)
+acf_lane_rx_stat  ``rxs_rx_cnt_q[48]`` to ``rxs_rx_cnt_q[95]`` (49 cells)
+acf_lane_align    ``aln_word_d2_q[6]`` to ``aln_count_q[10]`` (22 cells)
+acf_lane_deskew   ``aln_label[155]`` to ``dsk_delay_q[137]`` (16 cells)
+acf_lane_remap    ``fifo_full`` to ``rmp_wr_en`` (port to port, 1 cell)
+acf_lane_cdc_fifo ``wr_en`` to ``fifo_no_room_q`` (11 cells)
+acf_lane          ``u_rx_stat.rxs_erased_q[0]`` to
+                  ``u_rx_stat.rxs_rx_cnt_q[95]`` (51 cells)
+================= =============================================================
+
+The deepest logic of the block is in the receive statistics, where the
+registered count of erased symbols in a beat is added into the 48-bit
+ERASED counter, a 48-bit add in one cycle. It meets by 652 ps, so it stays
+as it is. If a layout showed it failing, the first fix would be to split
+the counter into two halves with a registered carry. The transmitter's
+worst paths recompute the labels and source selects of the map in force
+from the repair set. In the alignment unit they run from the word window
+through the ten-offset search for the sync word into the lane's period
+counter and the register of the offset found. In the remap the worst path
+is one gate from the port ``fifo_full`` to the port ``rmp_wr_en``, which in
+the whole block runs from the FIFO's full register into its write side, and
+the next ones run from the port ``dsk_aligned`` into the first stage of the
+lane selects and the framing state. The crossbar, the framing decode and
+the delay line read are not among the worst paths.
+
+Size and layout
+~~~~~~~~~~~~~~~
+
+At 80,331 cells the whole block is past the 40,000 that we lay out in one
+piece, so a layout would take each unit alone at its default size and the
+whole block at a reduced size. The build parameters that keep the 320-bit
+beat and the 35 lanes shrink it little. ``make synth SYN_TOP=acf_lane
+SYN_PARAMS="SKEW_WORDS=1 AM_PERIOD=64"`` gives 74,911 cells and 14,988
+registers, and placed it meets setup by 635 ps and misses hold by 0.5 ps at
+the FIFO's macros. At that size an alignment unit takes 873 cells, the
+receive statistics 20,387, the remap 15,257 and the transmitter 7,514 (each
+from ``make synth`` of the unit with the same ``SYN_PARAMS``). The 35
+alignment units, the remap and the transmitter alone come to about 53,000
+cells, so no size with 35 lanes and a 320-bit beat falls below 40,000. The
+counter widths of the receive statistics are set by the specification and
+are no build parameter. We propose the block at ``SKEW_WORDS`` = 1 and
+``AM_PERIOD`` = 64 for the layout that joins the units, although it stays
+past 40,000 cells.
+
+FIFO storage
+~~~~~~~~~~~~
+
+The FIFO's 16 entries of 353 bits go through the two-clock RAM wrapper onto
+six ``fakeregfile_128x64`` macros, each of which uses 16 of its 128 rows,
+because the wrapper takes macros from 16 rows up. Each macro has a clock
+per port, so the storage is no crossing path. We compared the other choice
+once, outside make, with the wrapper's threshold raised in a copy so that
+the entries are flops, and with synthesis allowed to build a memory of
+5,648 bits from registers (by default it stops at 4,096). The FIFO alone
+then takes 20,742 cells, 6,048 registers and 3,101 um2 and meets setup by
+1,201 ps placed, against 149 cells and 1,677 um2 with the macros, so the
+macros stay.
+
+Not run for the lane block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* any layout, of the units or of the reduced block,
+* equivalence of a netlist to the RTL,
+* gate-level simulation of the netlist.
+
 Not run
 -------
 
