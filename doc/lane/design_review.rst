@@ -1,0 +1,172 @@
+Lane block design review
+========================
+
+The plan of the lane block was reviewed before design work in one pass by a
+reviewer who had only the requirements and the plan, and who worked its
+cases by hand. The plan already carried each fix when the specification was
+written. The first table keeps those findings, D1 to D8. The second holds the
+faults that the first top-level tests found in the specification and the
+RTL, with their fixes. Test names are those of the regression list (``make
+test-NAME``).
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 26 20
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - D1
+     - serious
+     - With the far clock 1,000 ppm fast and an 8-entry FIFO, the pointer
+       round trip through both synchronizers holds about 6 entries and the
+       writer gains 2.04 beats on the reader within one period, so near the
+       end of most periods a beat is dropped. Removing the markers keeps the
+       average rate, not the depth.
+     - 16 entries, storage chosen by area (register-file macros, 1,651 um2
+       against 3,077 um2 of flops).
+     - ``lane_fifo_fast``, ``lane_fifo_fast_full``, ``lane_fifo_slow``,
+       ``lane_fifo_slow_full`` (10^6 beats at +1,000 and -1,000 ppm at the
+       default period, never full by assertion, peak occupancy 7 and 4 of
+       16), ``lane_clock_ppm_fast``, ``lane_clock_ppm_slow`` (10^6 beats
+       through two instances, OVERFLOWS zero).
+   * - D2
+     - serious
+     - A failed lane named in the repair set still sends markers, slipped one
+       word early. After a restart it locks first and sets T, so lanes 4
+       words later get a delay of 2,047 and stay erased, while the failed
+       lane counts as aligned. A chance copy of the sync word in a lane's
+       PRBS recurs one period later and looks like a lock.
+     - A sighting needs a valid label after the sync word, a lock needs two
+       sightings one period apart with the same label, only the framing
+       lane sets T, and the sync word is checked against every label's PRBS
+       at design time.
+     - ``check_line_code.py`` (sync word in no label's PRBS), the alignment
+       unit tests ``lane_align_s1`` to ``lane_align_long`` (sync word in the
+       data without a valid label never locks, a false sighting delays a
+       lock by one period at most), the deskew unit test (a slipped lane
+       locking first at several phases), ``lane_align_time``,
+       ``lane_fault_slipped_first``, ``lane_fault_restart_phase``.
+   * - D3
+     - serious
+     - The receive half is reset alone while beats 0 to 5 of a word have
+       reached the codec, and delivery resumes at beat 9 of a later word,
+       which the codec joins to the open word. An undecodable framing
+       symbol on a DATA_SOC beat became an erased beat without SOC, and the
+       codec dropped the whole word without status.
+     - After any break nothing is delivered until the next DATA_SOC. An
+       undecodable symbol gives an all-erased beat with SOC set. The block
+       relies on the codec's rules for a cut word and a stray beat.
+     - The scoreboard's resume rule in every top-level test,
+       ``lane_first_cycle``, ``lane_clock_phy_reset`` (a known failure, see
+       T4), ``lane_fault_undecodable`` (a known failure, see T4), the remap
+       unit test, ``lane_system`` (the codec behind the block at
+       RS(544,514)). The 2-beat code behind the block across these breaks
+       was not run.
+   * - D4
+     - serious
+     - A framing lane that fails into noise is decoded until the marker
+       checks unlock it, so hundreds of beats are invented or dropped
+       without erasure, and a 2-beat code passes about one wrong word per
+       failure.
+     - A second undecodable symbol within 8 beats stops delivery at once,
+       until the framing lane passes its next marker check, then delivery
+       resumes at a DATA_SOC. The residual is stated in the specification.
+     - ``lane_fault_framing_noise`` (the stop 3 to 4 beats after the
+       failure), ``lane_counters``, the remap unit test.
+   * - D5
+     - serious
+     - The PHY clock stops just after a read's request, the read ends with
+       an error, the clock restarts, and the late answer completes the next
+       read with the old lane's value. A reset of the receive half alone
+       left the same hazard.
+     - Each request carries a tag (select and sequence bit) that the
+       answer returns. After a time-out, reads of the receive half end with
+       an error until the late answer arrives or the receive half is reset.
+       The handshake state is held in reset with the receive half.
+     - ``lane_regs``, ``lane_regs_2``, ``lane_regs_full_period`` (a stopped
+       answer, the time-out, the late answer and reads of other lanes, a
+       reset in the middle of a read and a read in the first cycle after
+       it), ``lane_first_cycle``, ``lane_clock_stopped_read``. The proof of
+       the handshake was not run.
+   * - D6
+     - minor
+     - With a frequency offset the FIFO's occupancy moves with the drift,
+       so the latency cannot be constant.
+     - The latency target and its constancy hold at equal frequencies, with
+       up to about 3 cycles more under an offset.
+     - ``lane_latency``
+   * - D7
+     - minor
+     - Adopting a label only after lock took about 4 periods after a
+       restart just after a marker, past the alignment target.
+     - The label is adopted at lock.
+     - ``lane_align_time``, the alignment unit tests
+   * - D8
+     - minor
+     - With a non-zero bit offset a lane word takes bits from two PHY words,
+       and a flag on only one of them was missed.
+     - The word's flag is the OR of both words' flags.
+     - The alignment unit tests and ``lane_fault_flags`` (a flag on single
+       words at every bit offset)
+
+Found by the first tests
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 26 20
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - T1
+     - minor
+     - In training on a clean line, every lane with a delay of 5 or more
+       read 9 to 22 PRBS bit errors after alignment. The lane's output
+       register follows a new delay one cycle after placement, and the last
+       words taken at the old delay were compared and counted once the lane
+       was placed.
+     - A word is compared only when its lane was placed before and while it
+       left the delay line.
+     - ``lane_bringup``, ``lane_bringup_2``
+   * - T2
+     - serious
+     - CTRL.TX_ACTIVE = 0 and a REPAIR that moves the framing label were
+       written before one marker. The receiver's lanes unlock on the new
+       labels at that marker's check, while the last data beat before it is
+       still in the delay lines, so it is never delivered.
+     - A REPAIR write is taken only while TRAIN is requested and in force,
+       so a marker that changes the labels always follows TRAIN beats.
+     - ``lane_repair_change``, ``lane_regs``
+   * - T3
+     - minor
+     - Two undecodable symbols 5 beats apart stop delivery. The framing
+       lane's next marker check is good, and delivery resumed at once, so a
+       DATA_SOC sent just before that marker, still in the delay lines when
+       the check was made, was delivered with the beats after it.
+     - The stop ends when the marker whose check was good passes the
+       remap's write stage, so the rule holds in beat order.
+     - ``lane_counters``, ``lane_remap``, ``lane_remap_2``, ``lane_remap_3``
+   * - T4
+     - serious
+     - A lane unlocks at the marker check, which is made as the marker
+       leaves the lane's bit shifter, while the words sent just before that
+       marker are still in its delay line. The lane is erased, or for the
+       framing lane delivery stops, from that moment, so the last beats
+       before the marker lose the lane: two data beats were never delivered
+       when the framing lane lost lock, and a data lane unlocked by one bad
+       marker was erased in the two beats before it. The word under way is
+       cut and flagged by the codec, so nothing passes as clean.
+     - Not fixed yet. The fix is to keep a lane placed until its marker has
+       passed the delay line outputs, which all aligned lanes reach in one
+       cycle.
+     - ``lane_fault_undecodable``, ``lane_clock_phy_reset`` (both known
+       failures)
