@@ -62,6 +62,10 @@ module acf_lane_deskew #(
   localparam [PERIOD_W-1:0] FIRST_LEAD = ALN_MARK_LAG[PERIOD_W-1:0];
   localparam [WAIT_W-1:0] WAIT_LAST = WAIT_LAST_VALUE[WAIT_W-1:0];
   localparam [LABEL_W-1:0] FRAMING = FRAMING_LABEL[LABEL_W-1:0];
+  // A lost lane's marker reaches its delay line output this many cycles
+  // before the end of its delay, counted from the loss
+  localparam integer HOLD_LEAD_VALUE = ALN_MARK_LAG - 1;
+  localparam [DELAY_W-1:0] HOLD_LEAD = HOLD_LEAD_VALUE[DELAY_W-1:0];
 
   // Counter and common marker time
   reg [PERIOD_W-1:0] dsk_count_q;
@@ -74,6 +78,7 @@ module acf_lane_deskew #(
   reg [PHYS_LANES-1:0] dsk_range_bad_q;
   reg [PHYS_LANES-1:0] dsk_was_aligned_q;
   reg [PHYS_LANES*DELAY_W-1:0] dsk_delay_q;
+  reg [PHYS_LANES*DELAY_W-1:0] dsk_hold_q;
 
   // Restarts and events
   reg dsk_restart_q;
@@ -89,6 +94,8 @@ module acf_lane_deskew #(
   wire [PHYS_LANES-1:0] dsk_aligned_c;
   wire [PHYS_LANES-1:0] dsk_holding_c;
   wire [PHYS_LANES-1:0] dsk_lost_c;
+  wire [PHYS_LANES-1:0] dsk_hold_start_c;
+  wire [PHYS_LANES-1:0] dsk_hold_c;
   wire dsk_set_c;
   wire dsk_t_known_c;
   wire [PERIOD_W-1:0] dsk_diff_c;
@@ -99,11 +106,31 @@ module acf_lane_deskew #(
   wire dsk_clear_c;
   wire dsk_first_c;
 
-  // Per-lane terms
+  // Per-lane terms. A lane loses lock at its marker check, made as the
+  // marker leaves the bit shifter, while the words sent before that marker
+  // are still in its delay line. So a lost lane stays placed until the
+  // marker reaches the delay line output, and those words keep their lane.
   genvar lane;
   generate
     for (lane = 0; lane < PHYS_LANES; lane = lane + 1) begin : g_lane
+      wire [DELAY_W-1:0] delay = dsk_delay_q[lane*DELAY_W+:DELAY_W];
+      wire [DELAY_W-1:0] hold = dsk_hold_q[lane*DELAY_W+:DELAY_W];
+
       assign dsk_framing_c[lane] = aln_label[lane*LABEL_W+:LABEL_W] == FRAMING;
+      assign dsk_hold_start_c[lane] = dsk_lost_c[lane] && !dsk_clear_c && delay > HOLD_LEAD;
+      assign dsk_hold_c[lane] = dsk_hold_start_c[lane] || hold != {DELAY_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dsk_hold_q[lane*DELAY_W+:DELAY_W] <= {DELAY_W{1'b0}};
+        end else if (dsk_clear_c) begin
+          dsk_hold_q[lane*DELAY_W+:DELAY_W] <= {DELAY_W{1'b0}};
+        end else if (dsk_hold_start_c[lane]) begin
+          dsk_hold_q[lane*DELAY_W+:DELAY_W] <= delay - HOLD_LEAD - 1'b1;
+        end else if (hold != {DELAY_W{1'b0}}) begin
+          dsk_hold_q[lane*DELAY_W+:DELAY_W] <= hold - 1'b1;
+        end
+      end
     end
   endgenerate
 
@@ -177,7 +204,7 @@ module acf_lane_deskew #(
         if (dsk_place_c[index]) begin
           dsk_range_bad_q[index] <= !dsk_in_range_c;
           dsk_delay_q[index*DELAY_W+:DELAY_W] <= dsk_diff_c[DELAY_W-1:0];
-        end else if (!dsk_placed_c[index]) begin
+        end else if (!dsk_placed_c[index] && !dsk_hold_c[index]) begin
           dsk_range_bad_q[index] <= 1'b0;
           dsk_delay_q[index*DELAY_W+:DELAY_W] <= {DELAY_W{1'b0}};
         end
@@ -227,7 +254,7 @@ module acf_lane_deskew #(
 
   assign dsk_restart = dsk_restart_q;
   assign dsk_delay = dsk_delay_q;
-  assign dsk_aligned = dsk_aligned_c;
+  assign dsk_aligned = dsk_aligned_c | dsk_hold_c;
   assign dsk_out_of_range = aln_locked & dsk_placed_q & dsk_range_bad_q;
   assign dsk_t_valid = dsk_t_valid_q;
   assign dsk_marker_first = dsk_marker_q[0];

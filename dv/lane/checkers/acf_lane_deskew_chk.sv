@@ -54,24 +54,28 @@ module acf_lane_deskew_chk #(
   int wait_cycles;
   logic framing_aligned;
   logic lost_any;
+  logic [PHYS_LANES-1:0] locked_before;
 
   always_comb begin
     for (int p = 0; p < PHYS_LANES; p++)
     framing[p] = aln_label[p*LABEL_W+:LABEL_W] == FRAMING_LABEL;
   end
 
-  assign framing_aligned = |(dsk_aligned & framing);
-  assign lost_any = |(aligned_before & ~aln_locked) && !dsk_restart;
+  // A lost lane's hold does not count as aligned for the restart rules
+  assign framing_aligned = |(dsk_aligned & aln_locked & framing);
+  assign lost_any = |(aligned_before & locked_before & ~aln_locked) && !dsk_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
       aligned_before <= '0;
+      locked_before <= '0;
       first_before <= '0;
       wait_cycles <= 0;
     end else begin
       count <= count + 1'b1;
       aligned_before <= dsk_aligned;
+      locked_before <= aln_locked;
       first_before <= {first_before[MARKER_BEATS-3:0], dsk_marker_first};
       if (dsk_restart || framing_aligned) wait_cycles <= 0;
       else wait_cycles <= wait_cycles + 1;
@@ -112,9 +116,8 @@ module acf_lane_deskew_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (|(dsk_aligned | dsk_out_of_range)) |-> dsk_t_valid);
 
-  a_aligned_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((dsk_aligned | dsk_out_of_range) & ~aln_locked) == '0);
+  a_out_of_range_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (dsk_out_of_range & ~aln_locked) == '0);
 
   a_aligned_or_out_of_range :
   assert property (@(posedge clk) disable iff (!rst_n) (dsk_aligned & dsk_out_of_range) == '0);
@@ -130,6 +133,17 @@ module acf_lane_deskew_chk #(
       a_delay_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
         dsk_aligned[p] |-> int'(delay) <= 2 * SKEW_WORDS);
+
+      // A lost lane stays placed only until its marker leaves the delay line
+      a_aligned_locked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        dsk_aligned[p] && !aln_locked[p] |-> $past(
+          dsk_aligned[p]
+      ));
+
+      a_hold_ends :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !aln_locked[p] [* DELAY_STAGES] |-> !dsk_aligned[p]);
 
       a_delay_steady :
       assert property (@(posedge clk) disable iff (!rst_n)

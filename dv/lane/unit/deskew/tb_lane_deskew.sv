@@ -167,6 +167,8 @@ module tb_lane_deskew;
   bit m_bad[PL];
   int m_delay[PL];
   bit m_was[PL];
+  bit m_show[PL];
+  int m_hold[PL];
   bit m_skew_event;
   bit m_lost_event;
   int m_wait;
@@ -196,6 +198,8 @@ module tb_lane_deskew;
       m_bad[p] = 1'b0;
       m_delay[p] = 0;
       m_was[p] = 1'b0;
+      m_show[p] = 1'b0;
+      m_hold[p] = 0;
       a_locked[p] = 1'b0;
       a_sight[p] = 0;
       a_unlock_next[p] = 1'b0;
@@ -214,6 +218,9 @@ module tb_lane_deskew;
 
   task automatic model_step();
     bit expect_aligned[PL];
+    bit hold_start[PL];
+    bit hold_now[PL];
+    int delay_now[PL];
     bit expect_range;
     bit expect_first;
     bit marker_ok[PL];
@@ -242,10 +249,9 @@ module tb_lane_deskew;
     for (int p = 0; p < lanes; p++) begin
       expect_aligned[p] = aln_locked[p] && m_placed[p] && !m_bad[p] && cycle >= m_placed_at[p] + 2;
       expect_range = aln_locked[p] && m_placed[p] && m_bad[p];
-      check(dsk_aligned[p] == expect_aligned[p], "dsk_aligned of lane", p);
       check(dsk_out_of_range[p] == expect_range, "dsk_out_of_range of lane", p);
-      check(int'(dsk_delay[p*DELAY_W+:DELAY_W]) == (m_placed[p] ? (m_delay[p] & DELAY_MASK) : 0),
-            "dsk_delay of lane", p);
+      delay_now[p] = m_show[p] ? (m_delay[p] & DELAY_MASK) : 0;
+      check(int'(dsk_delay[p*DELAY_W+:DELAY_W]) == delay_now[p], "dsk_delay of lane", p);
     end
 
     // Next state
@@ -274,6 +280,14 @@ module tb_lane_deskew;
     wait_over = !m_restart && !framing_aligned && m_wait == WAIT - 1;
     cause = !rxs_cfg_valid || rxs_restart || last_lost || wait_over;
 
+    // A lost lane stays aligned until its marker reaches the delay line
+    // output, delay - (LAG - 1) cycles after the loss
+    for (int p = 0; p < lanes; p++) begin
+      hold_start[p] = lost[p] && !cause && delay_now[p] > LAG - 1;
+      hold_now[p]   = hold_start[p] || m_hold[p] > 0;
+      check(dsk_aligned[p] == (expect_aligned[p] || hold_now[p]), "dsk_aligned of lane", p);
+    end
+
     m_skew_event = !cause && skew_any;
     m_lost_event = lost_any;
     m_wait = (cause || m_restart || framing_aligned) ? 0 : m_wait + 1;
@@ -284,6 +298,8 @@ module tb_lane_deskew;
         m_placed[p] = 1'b0;
         m_bad[p] = 1'b0;
         m_was[p] = 1'b0;
+        m_show[p] = 1'b0;
+        m_hold[p] = 0;
       end
     end else begin
       if (set) begin
@@ -292,14 +308,20 @@ module tb_lane_deskew;
       end
       for (int p = 0; p < lanes; p++) begin
         m_was[p] = expect_aligned[p];
+        if (hold_start[p]) m_hold[p] = delay_now[p] - (LAG - 1) - 1;
+        else if (m_hold[p] > 0) m_hold[p]--;
         if (placing[p]) begin
           m_placed[p] = 1'b1;
           m_placed_at[p] = cycle;
           m_bad[p] = delay_new[p] > 2 * S;
           m_delay[p] = delay_new[p];
+          m_show[p] = 1'b1;
         end else if (!aln_locked[p]) begin
           m_placed[p] = 1'b0;
-          m_bad[p] = 1'b0;
+          if (!hold_now[p]) begin
+            m_bad[p]  = 1'b0;
+            m_show[p] = 1'b0;
+          end
         end
       end
     end
@@ -590,7 +612,8 @@ module tb_lane_deskew;
       lane_extra[lane]   = $urandom_range(1, 0);
       a_force_loss[lane] = cycle;
       while (a_loss_count[lane] == losses) step();
-      run(2);
+      // The lost lane stays placed until its marker leaves the delay line
+      run(DELAY_STAGES + 1);
       check(lost_events == lost_before + 1, "relock: one lane lost event");
       check(!dsk_aligned[lane], "relock: lane erased after its loss");
       while (!dsk_aligned[lane] && a_loss_count[lane] == losses + 1) step();
@@ -662,7 +685,8 @@ module tb_lane_deskew;
     expect_alignment("framing wait set-up");
     framing = lane_of(FL);
     lane_dead[framing] = 1'b1;
-    while (dsk_aligned[framing]) step();
+    // The wait counts from the loss, before the lost lane's hold ends
+    while (aln_locked[framing]) step();
     gone = cycle;
     restarts = restart_count;
     while (restart_count == restarts && cycle < gone + 2 * WAIT) step();
