@@ -63,9 +63,8 @@ Plan review
        undecodable symbol gives an all-erased beat with SOC set. The block
        relies on the codec's rules for a cut word and a stray beat.
      - The scoreboard's resume rule in every top-level test,
-       ``lane_first_cycle``, ``lane_clock_phy_reset`` (a known failure, see
-       T4), ``lane_fault_undecodable`` (a known failure, see T4), the remap
-       unit test, ``lane_system`` (the codec behind the block at
+       ``lane_first_cycle``, ``lane_clock_phy_reset``,
+       ``lane_fault_undecodable``, the remap unit test, ``lane_system`` (the codec behind the block at
        RS(544,514)). The 2-beat code behind the block across these breaks
        was not run.
    * - D4
@@ -159,14 +158,14 @@ Found by the first tests
      - serious
      - A lane unlocks at the marker check, which is made as the marker
        leaves the lane's bit shifter, while the words sent just before that
-       marker are still in its delay line. The lane is erased, or for the
-       framing lane delivery stops, from that moment, so the last beats
-       before the marker lose the lane: two data beats were never delivered
+       marker are still in its delay line. The lane was erased, or for the
+       framing lane delivery stopped, from that moment, so the last beats
+       before the marker lost the lane: two data beats were never delivered
        when the framing lane lost lock, and a data lane unlocked by one bad
-       marker was erased in the two beats before it. The word under way is
-       cut and flagged by the codec, so nothing passes as clean.
-     - Not fixed yet. The fix is to keep a lane placed until its marker has
-       passed the delay line outputs, which all aligned lanes reach in one
-       cycle.
-     - ``lane_fault_undecodable``, ``lane_clock_phy_reset`` (both known
-       failures)
+       marker was erased in the two beats before it.
+     - The deskew keeps a lost lane placed for its delay less
+       ALN_MARK_LAG - 1 cycles, until its marker reaches the delay line
+       outputs. The specification states the rule.
+     - ``lane_fault_undecodable``, ``lane_clock_phy_reset``, the deskew unit
+       tests and the deskew checker (a lost lane is held at most one delay
+       line's length)

@@ -256,8 +256,12 @@ whose sync word is further off or whose label word fails its check is bad.
   passes its check but names another label unlocks the lane at once.
 * A good marker clears the count of bad markers.
 
-An unlocked lane is erased (below) and starts its search again. Threshold
-writes take effect at each lane's next marker check. Each bad marker and each
+An unlocked lane is erased (below) and starts its search again. The
+marker check is made before the marker has passed the lane's delay line, so
+the lane keeps its place until that marker reaches the delay line outputs.
+Words sent before the marker that unlocked a lane therefore keep their lane,
+and the lane is erased (or, for the framing lane, delivery stops) from that
+marker on. Threshold writes take effect at each lane's next marker check. Each bad marker and each
 loss of lock is counted for the lane.
 
 With a non-zero bit offset each lane word takes bits from two PHY words, and
@@ -446,7 +450,8 @@ Case                                    Behaviour
 lane never locks                        its label has no source: a data lane is
                                         erased in every beat, a missing framing
                                         lane stops delivery; LANE_STATE shows it
-lane loses lock in operation            erased from then on, sticky LANE_LOST,
+lane loses lock in operation            erased from the marker that unlocked it,
+                                        sticky LANE_LOST,
                                         counted for the lane, search restarts,
                                         placed against T when found again
 good marker with another label          lane unlocked at once

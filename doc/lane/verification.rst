@@ -128,13 +128,14 @@ Test                             What it checks
 ``lane_fault_framing_noise``     the framing lane turned to noise: the stop, the residual, the
                                  resume at a DATA_SOC
 ``lane_fault_undecodable``       undecodable symbols on DATA, DATA_SOC and IDLE beats, and the
-                                 framing lane lost and regained in mid-word (known failure)
+                                 framing lane lost and regained in mid-word
 ``lane_clock_ppm_fast``,         10^6 beats at +1,000 and -1,000 ppm at the default period,
 ``lane_clock_ppm_slow``          no beat lost, OVERFLOWS zero
 ``lane_clock_overflow``          10% offset: beats dropped, counted, CAUSE.OVERFLOW, resume
                                  at a DATA_SOC
-``lane_clock_phy_reset``         a reset of the receive half alone in traffic and in mid-word
-                                 (known failure)
+``lane_clock_phy_reset``         a reset of the receive half alone in traffic and in mid-word,
+                                 the configuration sent again, a lane unlocked by one bad
+                                 marker
 ``lane_clock_block_reset``,      ``rst_n`` of one end alone, and a far end that restarts its
 ``lane_clock_far_restart``       markers
 ``lane_clock_stopped_read``      the PHY clock stopped after a read's request, the time-out,
