@@ -613,10 +613,10 @@ acf_lane_tx         7,563   1,752     1,200  0      +1,311   +1,183 +35.0    +35
 acf_lane_regs       842     211       135    0      +1,392   +1,359 +30.8    +30.8
 acf_lane_rx_stat    20,505  4,063     3,002  0      +851     +613   +30.8    +31.3
 acf_lane_align      1,013   246       155    0      +1,336   +1,139 +21.7    +22.0
-acf_lane_deskew     1,378   323       212    0      +1,356   +1,308 +32.2    +33.7
+acf_lane_deskew     2,397   463       344    0      +416     +476   +32.2    +32.9
 acf_lane_remap      15,257  2,555     2,330  0      +1,579   +1,557 +21.7    +21.7
 acf_lane_cdc_fifo   149     47        1,677  6      +1,551   +1,523 +12.8    +13.8
-acf_lane            80,331  17,565    14,085 6      -2,878   +652   -2.2     -0.4
+acf_lane            82,720  17,705    14,374 6      -2,878   +476   -2.2     -0.8
 =================== ======= ========= ====== ====== ======== ====== ======== ======
 
 Setup slack is the worst at the slow corner and hold slack the worst at the
@@ -632,10 +632,13 @@ directly, and the net is slow without its buffers (-2,878 ps). Placement
 buffers it, and these paths then meet. The worst data path without wires
 meets by 860 ps.
 
-The only miss after placement is hold at the FIFO's macros, from the
-remap's write register to the macros' write-data pins (-0.4 ps, -2.2 ps
-without wires). It is the decoder's case (see Hold): the macro asks for
-50 ps of hold, and layout repairs it after the clock tree.
+The only misses after placement are hold misses of under a picosecond
+(-0.8 ps, -2.2 ps without wires), from ``phy_rx_rst_n`` into the first flop
+of a reset synchronizer and from the remap's write register to the FIFO
+macros' write-data pins. The reset port's release is asynchronous to the
+flop by design, which is why it has a synchronizer, and the macros ask for
+50 ps of hold as in the decoder's case (see Hold). Layout repairs both
+after the clock tree.
 
 ================= =============================================================
 Unit              Worst setup path (placed)
@@ -644,17 +647,18 @@ acf_lane_tx       ``tx_next_repair_q[13]`` to ``tx_label_q[91]`` (27 cells)
 acf_lane_regs     ``paddr[9]`` to ``apb_rdata_q[12]`` (12 cells)
 acf_lane_rx_stat  ``rxs_rx_cnt_q[48]`` to ``rxs_rx_cnt_q[95]`` (49 cells)
 acf_lane_align    ``aln_word_d2_q[6]`` to ``aln_count_q[10]`` (22 cells)
-acf_lane_deskew   ``aln_label[155]`` to ``dsk_delay_q[137]`` (16 cells)
+acf_lane_deskew   ``aln_label[71]`` to ``dsk_aligned[34]`` (port to port)
 acf_lane_remap    ``fifo_full`` to ``rmp_wr_en`` (port to port, 1 cell)
 acf_lane_cdc_fifo ``wr_en`` to ``fifo_no_room_q`` (11 cells)
-acf_lane          ``u_rx_stat.rxs_erased_q[0]`` to
-                  ``u_rx_stat.rxs_rx_cnt_q[95]`` (51 cells)
+acf_lane          ``rst_n`` to ``u_fifo.u_rd_reset.rst_out_q`` (recovery)
 ================= =============================================================
 
 The deepest logic of the block is in the receive statistics, where the
 registered count of erased symbols in a beat is added into the 48-bit
-ERASED counter, a 48-bit add in one cycle. It meets by 652 ps, so it stays
-as it is. If a layout showed it failing, the first fix would be to split
+ERASED counter, a 48-bit add in one cycle. It met by 652 ps in the run
+before the deskew began to hold lost lanes, and was not reported alone
+after it, when the block's worst path became the recovery of ``rst_n``.
+It stays as it is. If a layout showed it failing, the first fix would be to split
 the counter into two halves with a registered carry. The transmitter's
 worst paths recompute the labels and source selects of the map in force
 from the repair set. In the alignment unit they run from the word window
@@ -669,12 +673,13 @@ the delay line read are not among the worst paths.
 Size and layout
 ~~~~~~~~~~~~~~~
 
-At 80,331 cells the whole block is past the 40,000 that we lay out in one
+At 82,720 cells the whole block is past the 40,000 that we lay out in one
 piece, so a layout would take each unit alone at its default size and the
 whole block at a reduced size. The build parameters that keep the 320-bit
 beat and the 35 lanes shrink it little. ``make synth SYN_TOP=acf_lane
-SYN_PARAMS="SKEW_WORDS=1 AM_PERIOD=64"`` gives 74,911 cells and 14,988
-registers, and placed it meets setup by 635 ps and misses hold by 0.5 ps at
+SYN_PARAMS="SKEW_WORDS=1 AM_PERIOD=64"`` gave 74,911 cells and 14,988
+registers in a run before the deskew began to hold lost lanes (about 1,000
+cells more at the default size), and placed it meets setup by 635 ps and misses hold by 0.5 ps at
 the FIFO's macros. At that size an alignment unit takes 873 cells, the
 receive statistics 20,387, the remap 15,257 and the transmitter 7,514 (each
 from ``make synth`` of the unit with the same ``SYN_PARAMS``). The 35
