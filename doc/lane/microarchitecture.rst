@@ -113,6 +113,15 @@ It holds ``dsk_restart`` high for one cycle on each restart cause and while
 ``rxs_cfg_valid`` is low, clears T and every placement then, and counts
 cycles without an aligned framing lane for the 4-period rule.
 
+A lane loses lock at a marker check, ``ALN_MARK_LAG`` cycles after the
+marker's sync beat 0 was in delay stage 0, while the words sent before that
+marker are still in its delay line. So the deskew keeps a lost lane aligned,
+with its delay, for its delay less ``ALN_MARK_LAG - 1`` cycles, until the
+marker reaches the output register. A lane with delay 4, for example, stays
+placed for 2 cycles after its loss. The remap's sources follow
+``dsk_aligned`` in the cycle of the output register, so the lane drops out
+exactly at its marker. The restart rules count from the loss itself.
+
 ==================== ===== =================== ========================================
 Signal               Dir   Width               Meaning
 ==================== ===== =================== ========================================
@@ -169,9 +178,18 @@ Clock-crossing FIFO
 default size). Each side keeps a binary and a gray pointer of
 ``log2 FIFO_DEPTH + 1`` bits, and the gray pointer crosses through
 ``acf_sync_bit``. ``wr_full`` is registered from the write pointer and the
-synchronized read pointer, so it is conservative. The read side reads
-whenever it sees an entry and registers the entry into the ``rx_out``
-registers. The storage sits behind a RAM wrapper.
+synchronized read pointer and rises while one entry is still free, so a
+write decided from last cycle's flag always fits. The remap gates its
+registered write with the flag of the cycle. The read side reads whenever
+it sees an entry and registers the entry into the ``rx_out`` registers.
+The FIFO takes the two reset ports of the block and synchronizes their AND
+on each side itself, so either reset empties both sides.
+
+The storage is the two-clock RAM wrapper ``acf_ram_2clk``, which maps 16 x
+353 bits onto six ``fakeregfile_128x64`` macros (1,651 um2 by their
+Liberty area) rather than flops (3,077 um2 for the storage alone), because
+the macros are smaller even with their placement halo. Each macro has a
+clock per port, so the storage itself is no crossing path.
 
 Receive statistics and configuration
 ------------------------------------
