@@ -243,10 +243,10 @@ the constraints rather than timed against either clock.
 Reset domains
 -------------
 
-``phy_rst_n`` resets every ``phy_rx_clk`` unit and the FIFO's write side.
-``rx_rst_n`` resets the FIFO's read side and the register unit's handshake
-state. Both come from ``rst_n & phy_rx_rst_n`` through a reset synchronizer
-in their own clock.
+``phy_rst_n`` resets every ``phy_rx_clk`` unit, and ``rx_rst_n`` resets the
+register unit's handshake state. Both come from ``rst_n & phy_rx_rst_n``
+through a reset synchronizer in their own clock. The FIFO makes the same
+two resets for its sides with synchronizers of its own.
 
 Receive latency budget
 ----------------------
