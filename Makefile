@@ -326,7 +326,8 @@ COV_SOURCES := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/*.f dv/*/*.sv d
 # measured and checked as a block of its own.
 COV_SKIP_LISTS := dv/tb/files_min.f dv/tb/files_fcr1.f dv/model/files.f dv/gate/reset_x.f \
   dv/gate/link_reset_x.f dv/link/loopback/files.f $(wildcard dv/lane/unit/*/files.f) \
-  dv/lane/tb/files.f dv/lane/tb/model.f dv/lane/system/files.f
+  dv/lane/tb/files.f dv/lane/tb/model.f dv/lane/system/files.f \
+  dv/lane/system/files_breaks.f
 # The three longest top-level tests run in the simulator too, where they take
 # a quarter to a third of the time, and the other tests reach what they cover.
 COV_SKIP_TESTS := top_uc1_random top_uc2_rate top_uc5_encoder
