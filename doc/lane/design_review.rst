@@ -64,9 +64,11 @@ Plan review
        relies on the codec's rules for a cut word and a stray beat.
      - The scoreboard's resume rule in every top-level test,
        ``lane_first_cycle``, ``lane_clock_phy_reset``,
-       ``lane_fault_undecodable``, the remap unit test, ``lane_system`` (the codec behind the block at
-       RS(544,514)). The 2-beat code behind the block across these breaks
-       was not run.
+       ``lane_fault_undecodable``, the remap unit test, ``lane_system``
+       (the codec behind the block at RS(544,514)), ``lane_system_breaks``
+       (RS(64,62) behind the block across resets of the receive half,
+       framing lane losses and noise and FIFO overflows in mid-word: no
+       word marked good differs from the one sent).
    * - D4
      - serious
      - A framing lane that fails into noise is decoded until the marker

@@ -143,6 +143,10 @@ Test                             What it checks
 ``lane_system``                  the codec's encoder, the lane block with three dead lanes
                                  (two repaired, one erased) and random bit errors, the codec's
                                  decoder, at RS(544,514)
+``lane_system_breaks``           RS(64,62) behind the block across 48 breaks in mid-word
+                                 (receive resets, framing lane lost and in noise, FIFO
+                                 overflows): every word marked good equals a word sent, in
+                                 order and once
 ================================ ==============================================================
 
 Measured results
@@ -169,6 +173,8 @@ FIFO peak occupancy over 10^6 beats       7 of 16 at +1,000 ppm, 4 at  ``test-la
                                           -1,000 ppm                   ``test-lane_fifo_slow``
 Codec behind the block, three dead lanes  2,000 of 2,000 words         ``test-lane_system``
                                           corrected, none flagged
+2-beat code across 48 breaks              11,508 words marked good, all ``test-lane_system_breaks``
+                                          equal; 264 flagged or cut
 ========================================= ============================ ===============================
 
 Mutants
