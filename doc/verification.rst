@@ -506,6 +506,15 @@ models), ``test-rest`` 124 s and ``timing`` 30 s. The machine was otherwise
 idle. An earlier run of the link layer without its coverage and proofs took
 20.7 minutes. The two-core run was not repeated with the link layer.
 
+With the lane block's lint, elaboration, tests and mutants, ``.ci/run`` in
+a fresh clone with an empty HOME on eight cores took 33.4 minutes and 191
+CPU minutes: ``lint`` 75 s, ``elab`` 6 s, ``mutants`` 503 s (89 of 91
+rows), ``formal`` 447 s, ``coverage`` 632 s, ``test-rest`` 304 s (now with
+the lane block's 62 tests, 30 CPU minutes) and ``timing`` 30 s; 238 passed
+and 0 failed. The lane block's system test across breaks, about 52 CPU
+seconds, joined after that run. The half hour that CI aims at is missed by
+about 3 minutes, most of it the lane block's tests and mutants.
+
 The two-core run misses the half hour that CI aims at by about 11 minutes.
 Moving the three longest top-level tests to the simulator took 15 minutes
 off the first two-core measurement of this flow (56 minutes on a loaded
