@@ -9,4 +9,5 @@
 ../checkers/acf_lane_remap_chk.sv
 ../checkers/acf_lane_cdc_fifo_chk.sv
 +incdir+../tb
++incdir+.
 tb_lane_system.sv
