@@ -34,3 +34,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'AM_PERIOD'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'SKEW_WORDS'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'FIFO_DEPTH'"
 lint_off -rule UNUSEDPARAM -file "*rtl/lane/acf_lane_*.v" -match "*'DATA_LANES'"
+
+// The receive reset controller's state is the receive half's reset. Its
+// flop feeds its own next state and the PHY side's synchronizer, and the
+// PHY side's reset goes back to the clk side through a synchronizer, which
+// is how each side follows the other.
+lint_off -rule SYNCASYNCNET -file "*rtl/lane/acf_lane_rx_reset.v" -match "*'*u_rx_reset.rx_rst_n_q'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/acf_sync_bit.v" -match "*'*u_rx_reset.u_phy_reset_sync.sync_out_q'*"

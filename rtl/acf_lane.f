@@ -1,7 +1,7 @@
 +incdir+include
 lib/acf_sync_bit.v
-lib/acf_reset_sync.v
 mem/acf_ram_2clk.v
+lane/acf_lane_rx_reset.v
 lane/acf_lane_tx.v
 lane/acf_lane_regs.v
 lane/acf_lane_rx_stat.v

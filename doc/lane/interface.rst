@@ -46,10 +46,12 @@ cycle of it. The two may differ in phase by any amount and in frequency by up
 to 1,000 ppm either way.
 
 ``rst_n`` and ``phy_rx_rst_n`` are asynchronous and active low. The
-integrator releases ``rst_n`` synchronously to ``clk`` and ``phy_rx_rst_n``
-synchronously to ``phy_rx_clk``, as for the other blocks. ``rst_n`` resets the
-whole block, the receive half included. ``phy_rx_rst_n`` resets the receive
-half only (see Resets).
+integrator releases ``rst_n`` synchronously to ``clk``, as for the other
+blocks. ``phy_rx_rst_n`` may fall and rise at any time, because the block
+takes both of its edges through synchronizers, and it must stay low for at
+least two ``clk`` cycles to be seen. ``rst_n`` resets the whole block, the
+receive half included. ``phy_rx_rst_n`` resets the receive half only (see
+Resets).
 
 Ports
 -----
@@ -403,6 +405,10 @@ sticky causes, PHY to clk      pulse synchronizers with acknowledge: events may
                                merge but are never lost
 STATUS ALIGNED, FRAMING_UP,    two-flop synchronizers of levels
 ``rx_aligned``
+reset of the receive half      the ``clk`` side follows ``phy_rx_rst_n`` through a
+                               synchronizer, the PHY side follows the ``clk``
+                               side through another, and each move waits for
+                               the PHY side to follow the last one
 ============================== ==================================================
 
 A configuration write reaches the receive half within 16 ``clk`` cycles of
@@ -414,26 +420,42 @@ has the new mask; earlier beats may have either.
 Resets
 ------
 
-Reset of ``rst_n``. The whole block resets. The receive half is held in reset
-through a reset synchronizer while ``rst_n`` is low, because its
-configuration comes from the registers. The transmitter restarts its marker
-schedule in TRAIN with no lane failed, so the far receiver loses every lane
-together, and after its restart rule realigns.
+Reset of ``rst_n``. The whole block resets at once, the receive half
+included, because its configuration comes from the registers. After
+``rst_n`` rises, the receive half leaves reset as after ``phy_rx_rst_n``
+below, its ``clk`` side at the third rising edge of ``clk``. The transmitter
+restarts its marker schedule in TRAIN with no lane failed, so the far
+receiver loses every lane together, and after its restart rule realigns.
 
 Reset of ``phy_rx_rst_n`` alone, as when the PHY retrains its receive clock,
-resets the receive half:
+resets the receive half. Each side of it enters and leaves reset at an edge
+of its own clock, the ``clk`` side first, so nothing outside the receive
+half sees a flop of it change between two edges of its clock:
 
-* every lane unlocks, T is cleared, and the PHY side's counters clear;
-* both sides of the FIFO are emptied. Either reset asserts on both sides at
-  once and each side leaves reset in its own clock, so the read side never
-  sees a stale write pointer;
-* ``rx_out_valid`` is low from the cycle the reset asserts until the FIFO
-  holds a beat again, and no partial word is delivered after it: delivery
-  resumes at a DATA_SOC;
-* the transmit half and the registers keep running. STATUS.RX_RESET is high,
-  and reads of the PHY side end with ``pslverr``;
-* when it ends, the registers send the receive configuration again, and the
-  lanes start their search once it has arrived.
+* the ``clk`` side (FIFO read side, read and configuration handshakes, cause
+  receivers, status synchronizers) enters reset at the third or fourth rising
+  edge of ``clk`` after ``phy_rx_rst_n`` falls. Until then ``rx_out`` delivers
+  beats as usual, each of them written into the FIFO before the reset. From
+  that edge on ``rx_out_valid``, ``rx_aligned``, STATUS.ALIGNED and
+  STATUS.FRAMING_UP are low and STATUS.RX_RESET is high;
+* the PHY side enters reset 2 or 3 ``phy_rx_clk`` cycles later, and only
+  while ``phy_rx_clk`` runs. Every lane unlocks, T is cleared, the PHY side's
+  counters clear and the FIFO's write side empties;
+* the transmit half and the registers keep running. A read of the PHY side
+  ends with ``pslverr`` while STATUS.RX_RESET is high;
+* the ``clk`` side leaves reset at the third or fourth rising edge of ``clk``
+  after ``phy_rx_rst_n`` rises, but not before it has seen the PHY side in
+  reset. With ``phy_rx_clk`` stopped it therefore stays in reset until the
+  clock runs. The PHY side leaves reset 2 or 3 ``phy_rx_clk`` cycles after
+  the ``clk`` side;
+* when the ``clk`` side leaves reset, the registers send the receive
+  configuration again, and the lanes start their search once it has arrived.
+  Delivery resumes at a DATA_SOC, so no partial word is delivered.
+
+Each move of the receive half into or out of reset waits until the PHY side
+has followed the one before it. A fall of ``phy_rx_rst_n`` that comes while
+the receive half is still leaving reset therefore takes effect once it is
+out, about 8 cycles later, and is never lost.
 
 While the logic behind a port is in reset, the port takes no transfer:
 ``tx_in_ready`` and ``rx_out_valid`` are low, and ``pready`` is low while
@@ -567,11 +589,12 @@ Events on one resource
   one marker applies both mode and map.
 * RX_RESTART and a lock in the same cycle: the restart wins, the lane is
   unlocked.
-* A read and a reset of the receive half: the read ends with ``pslverr``;
-  its answer, if it comes, is discarded. A read in the first cycle after the
-  reset ends waits for its answer as usual, or ends with ``pslverr`` while
-  STATUS.RX_RESET is still high (it falls 2 ``clk`` cycles after
-  ``phy_rx_rst_n`` rises).
+* A read and a reset of the receive half: a read still waiting for its
+  answer when the ``clk`` side enters reset ends with ``pslverr`` in the next
+  cycle, and its answer, if it comes, is discarded. A read whose answer
+  arrived before that edge completes with it. A read in the first cycle
+  after ``phy_rx_rst_n`` rises ends with ``pslverr`` while STATUS.RX_RESET is
+  still high, and a read once it is low waits for its answer as usual.
 * A CLEAR and an event in the same cycle: the counter reads zero plus at most
   the events of the following cycles.
 * A CAUSE bit written 1 in the cycle its event arrives stays set.

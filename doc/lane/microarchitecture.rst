@@ -1,8 +1,10 @@
 Lane block microarchitecture
 ============================
 
-The lane block has seven units. The transmit half (``acf_lane_tx``) and the
-registers (``acf_lane_regs``) run in ``clk``. The receive half runs in
+The lane block has eight units. The transmit half (``acf_lane_tx``) and the
+registers (``acf_lane_regs``) run in ``clk``, and the receive reset
+controller (``acf_lane_rx_reset``) makes the receive half's reset in each
+clock. The receive half runs in
 ``phy_rx_clk`` up to the clock-crossing FIFO: one ``acf_lane_align`` per
 physical lane, then ``acf_lane_deskew``, ``acf_lane_remap`` and
 ``acf_lane_rx_stat``. ``acf_lane_cdc_fifo`` has a side in each clock. The top
@@ -182,8 +184,10 @@ synchronized read pointer and rises while one entry is still free, so a
 write decided from last cycle's flag always fits. The remap gates its
 registered write with the flag of the cycle. The read side reads whenever
 it sees an entry and registers the entry into the ``rx_out`` registers.
-The FIFO takes the two reset ports of the block and synchronizes their AND
-on each side itself, so either reset empties both sides.
+Each side takes its own reset from the reset controller. The read side
+enters reset before the write side and leaves it while the write side is
+still in it, so it never takes a write pointer that the write side has
+cleared.
 
 The storage is the two-clock RAM wrapper ``acf_ram_2clk``, which maps 16 x
 353 bits onto six ``fakeregfile_128x64`` macros (1,651 um2 by their
@@ -232,8 +236,10 @@ rxs_cause_req          PHY, clk  ``acf_sync_bit``       toggle per cause, sent o
 reg_cause_ack          clk, PHY  ``acf_sync_bit``       the synchronized request, returned
 rxs_aligned,           PHY, clk  ``acf_sync_bit``       levels
 rxs_framing_up
-rst_n to PHY side      clk, PHY  ``acf_reset_sync``     asserts at once, releases in PHY clock
-phy_rx_rst_n to clk    PHY, clk  ``acf_reset_sync``     asserts at once, releases in clk
+phy_rx_rst_n           PHY, clk  ``acf_sync_bit``       level, taken by the reset controller
+rx_rst_n               clk, PHY  ``acf_sync_bit``       level; its output is ``phy_rst_n``
+phy_rst_n              PHY, clk  ``acf_sync_bit``       level; acknowledges each move of
+                                                        ``rx_rst_n``
 ====================== ========= ====================== ======================================
 
 Data held stable across a crossing is sampled only after its toggle has
@@ -243,10 +249,25 @@ the constraints rather than timed against either clock.
 Reset domains
 -------------
 
-``phy_rst_n`` resets every ``phy_rx_clk`` unit, and ``rx_rst_n`` resets the
-register unit's handshake state. Both come from ``rst_n & phy_rx_rst_n``
-through a reset synchronizer in their own clock. The FIFO makes the same
-two resets for its sides with synchronizers of its own.
+``acf_lane_rx_reset`` makes the two resets of the receive half, and each
+asserts and releases at an edge of the clock it resets. ``rx_rst_n`` resets
+the FIFO's read side and the register unit's handshake state, and is a flop
+in ``clk``. It falls one cycle after ``phy_rx_rst_n`` has passed a
+synchronizer and rises the same way, but it moves only while the
+synchronized ``phy_rst_n`` equals it, which is a four-phase handshake with
+the PHY side. A request that arrives while the PHY side has not yet followed
+a release is kept in ``rx_pending_q`` until it has. ``phy_rst_n`` resets
+every ``phy_rx_clk`` unit and the FIFO's write side, and is ``rx_rst_n``
+through a synchronizer in ``phy_rx_clk``. ``rst_n`` clears both at once.
+
+So the ``clk`` side is already in reset when the PHY side clears its toggles,
+pointers and held answer, and it ignores them until the PHY side is in
+reset too. The PHY side, in its last cycles before reset, sees the ``clk``
+side's toggles and read pointer return to zero and may answer a phantom
+request or flag the FIFO full. Everything it does then is cleared by its
+own reset before the ``clk`` side leaves reset, and the FIFO's storage is
+written only at ``phy_rx_clk`` edges from the write side's own pointer, so
+no entry that the read side can still take is touched.
 
 Receive latency budget
 ----------------------

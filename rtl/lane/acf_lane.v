@@ -1,7 +1,7 @@
 // Lane deskew, repair and remapping at the PHY interface. The transmit half
 // and the registers run in clk; the receive half runs in phy_rx_clk up to the
 // clock-crossing FIFO, whose read side delivers in clk. The top level only
-// connects the units and makes the two reset domains of the receive half.
+// connects the units.
 module acf_lane #(
     parameter integer DATA_LANES  = 32,
     parameter integer SPARE_LANES = 2,
@@ -78,25 +78,18 @@ module acf_lane #(
   output wire pready;
   output wire pslverr;
 
-  // Reset domains of the receive half. Either reset asserts both at once,
-  // and each leaves reset in its own clock. The FIFO takes the reset ports
-  // directly and synchronizes them on each side itself.
-  wire rx_any_rst_n;
-  wire phy_rst_n;
+  // Reset domains of the receive half, each asserted and released in its
+  // own clock
   wire rx_rst_n;
+  wire phy_rst_n;
 
-  assign rx_any_rst_n = rst_n & phy_rx_rst_n;
-
-  acf_reset_sync u_phy_reset (
-      .clk(phy_rx_clk),
-      .rst_in_n(rx_any_rst_n),
-      .rst_out_n(phy_rst_n)
-  );
-
-  acf_reset_sync u_rx_reset (
+  acf_lane_rx_reset u_rx_reset (
       .clk(clk),
-      .rst_in_n(rx_any_rst_n),
-      .rst_out_n(rx_rst_n)
+      .rst_n(rst_n),
+      .phy_rx_clk(phy_rx_clk),
+      .phy_rx_rst_n(phy_rx_rst_n),
+      .rx_rst_n(rx_rst_n),
+      .phy_rst_n(phy_rst_n)
   );
 
   // Registers to transmit
@@ -375,12 +368,12 @@ module acf_lane #(
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .wr_clk(phy_rx_clk),
-      .wr_rst_n(rx_any_rst_n),
+      .wr_rst_n(phy_rst_n),
       .wr_en(rmp_wr_en),
       .wr_data(rmp_wr_data),
       .wr_full(fifo_full),
       .rd_clk(clk),
-      .rd_rst_n(rx_any_rst_n),
+      .rd_rst_n(rx_rst_n),
       .rd_valid(fifo_rd_valid),
       .rd_data(fifo_rd_data)
   );

@@ -39,7 +39,10 @@ module acf_lane_cdc_fifo #(
   localparam [PTR_W-1:0] LEVEL_FULL = DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] LEVEL_ONE_FREE = LEVEL_FULL - PTR_ONE;
 
-  // Write side, in the PHY receive clock
+  // Write side, in the PHY receive clock. Each side's reset asserts and
+  // releases in its own clock. The read side must enter reset no later than
+  // the write side and leave it while the write side is still in it, so that
+  // it never takes a write pointer that the write side has cleared.
   input wire wr_clk;
   input wire wr_rst_n;
   input wire wr_en;
@@ -51,27 +54,6 @@ module acf_lane_cdc_fifo #(
   input wire rd_rst_n;
   output wire rd_valid;
   output wire [WIDTH-1:0] rd_data;
-
-  // Either reset empties both sides. It asserts on both at once and each
-  // side leaves it in its own clock, so neither side keeps a pointer that the
-  // other has cleared.
-  wire fifo_any_rst_n;
-  wire fifo_wr_rst_n;
-  wire fifo_rd_rst_n;
-
-  assign fifo_any_rst_n = wr_rst_n & rd_rst_n;
-
-  acf_reset_sync u_wr_reset (
-      .clk(wr_clk),
-      .rst_in_n(fifo_any_rst_n),
-      .rst_out_n(fifo_wr_rst_n)
-  );
-
-  acf_reset_sync u_rd_reset (
-      .clk(rd_clk),
-      .rst_in_n(fifo_any_rst_n),
-      .rst_out_n(fifo_rd_rst_n)
-  );
 
   // Pointers
   reg [PTR_W-1:0] fifo_wr_bin_q;
@@ -102,10 +84,9 @@ module acf_lane_cdc_fifo #(
   // The writer registers its write from the full flag of the cycle before,
   // so wr_full rises while one entry is still free, and that entry takes the
   // write already under way. A write into a FIFO with no free entry is
-  // dropped. Both flags are high in reset, so that nothing is taken while the
-  // read side's reset holds the write side.
-  always @(posedge wr_clk or negedge fifo_wr_rst_n) begin
-    if (!fifo_wr_rst_n) begin
+  // dropped. Both flags are high in reset.
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
       fifo_wr_bin_q  <= {PTR_W{1'b0}};
       fifo_wr_gray_q <= {PTR_W{1'b0}};
       fifo_full_q    <= 1'b1;
@@ -124,7 +105,7 @@ module acf_lane_cdc_fifo #(
       .WIDTH(PTR_W)
   ) u_rd_gray_sync (
       .clk(wr_clk),
-      .rst_n(fifo_wr_rst_n),
+      .rst_n(wr_rst_n),
       .d(fifo_rd_gray_q),
       .q(fifo_rd_gray_sync)
   );
@@ -133,8 +114,8 @@ module acf_lane_cdc_fifo #(
   wire fifo_rd_take = fifo_rd_gray_q != fifo_wr_gray_sync;
   wire [PTR_W-1:0] fifo_rd_bin_next = fifo_rd_take ? fifo_rd_bin_q + PTR_ONE : fifo_rd_bin_q;
 
-  always @(posedge rd_clk or negedge fifo_rd_rst_n) begin
-    if (!fifo_rd_rst_n) begin
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
       fifo_rd_bin_q   <= {PTR_W{1'b0}};
       fifo_rd_gray_q  <= {PTR_W{1'b0}};
       fifo_rd_valid_q <= 1'b0;
@@ -151,7 +132,7 @@ module acf_lane_cdc_fifo #(
       .WIDTH(PTR_W)
   ) u_wr_gray_sync (
       .clk(rd_clk),
-      .rst_n(fifo_rd_rst_n),
+      .rst_n(rd_rst_n),
       .d(fifo_wr_gray_q),
       .q(fifo_wr_gray_sync)
   );

@@ -49,7 +49,8 @@ module acf_lane_regs #(
 
   input wire clk;
   input wire rst_n;
-  // Receive half's reset in this clock; low whenever rst_n is
+  // Receive half's reset, asserted and released in this clock; low whenever
+  // rst_n is
   input wire rx_rst_n;
 
   // APB4
@@ -165,27 +166,13 @@ module acf_lane_regs #(
   reg [PHY_CAUSES-1:0] reg_cause_seen_q;
 
   // Synchronizers
-  wire reg_rx_down_sync;
   wire reg_cfg_ack_sync;
   wire reg_rd_ack_sync;
   wire [PHY_CAUSES-1:0] reg_cause_sync;
   wire reg_aligned_sync;
   wire reg_framing_up_sync;
 
-  // The receive half's reset as seen here: it ends with rx_rst_n, whose
-  // release is already in this clock, and it starts two cycles after
-  // rx_rst_n falls, because that edge is asynchronous here.
-  acf_sync_bit #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b1)
-  ) u_rx_down_sync (
-      .clk(clk),
-      .rst_n(rst_n),
-      .d(~rx_rst_n),
-      .q(reg_rx_down_sync)
-  );
-
-  wire reg_rx_in_reset = reg_rx_down_sync && !rx_rst_n;
+  wire reg_rx_in_reset = !rx_rst_n;
 
   acf_sync_bit #(
       .WIDTH(1)

@@ -1,7 +1,6 @@
 +incdir+../../../../rtl/include
 ../../../models/fakeregfile_128x64.v
 ../../../../rtl/lib/acf_sync_bit.v
-../../../../rtl/lib/acf_reset_sync.v
 ../../../../rtl/mem/acf_ram_2clk.v
 ../../../../rtl/lane/acf_lane_cdc_fifo.v
 ../../checkers/acf_lane_cdc_fifo_chk.sv

@@ -1,6 +1,5 @@
 +incdir+../../../../rtl/include
 ../../../../rtl/lib/acf_sync_bit.v
-../../../../rtl/lib/acf_reset_sync.v
 ../../../../rtl/lane/acf_lane_regs.v
 ../../checkers/acf_lane_regs_chk.sv
 tb_lane_regs.sv
