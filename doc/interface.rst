@@ -269,16 +269,21 @@ Offset  Name         Access Contents
                             [2] TX_PENDING (RO)
 0x010   RX_CODE      RW     [9:0] N, [19:16] T, [27:24] LIMIT, [31] DETECT
 0x014   RX_ACTIVE    RO     active receive code, same layout
-0x018   TX_CODE      RW     [9:0] N, [19:16] T (LIMIT and DETECT read 0)
+0x018   TX_CODE      RW     [9:0] N, [19:16] T (LIMIT and DETECT read 0).
+                            A write ignores every other bit and is legal
+                            or illegal by n and t alone.
 0x01C   TX_ACTIVE    RO     active transmit code, same layout
 0x040   WORDS        RO     words output (low 0x040, high 0x044)
 0x048   CORR_WORDS   RO     corrected words with at least one symbol changed
 0x050   UNCORR_WORDS RO     words with ``rx_sts_uncorr``
 0x058   CORR_SYMS    RO     sum of ``rx_sts_symbols``
 0x060   CORR_BITS    RO     sum of ``rx_sts_bits``
-0x068   FRAME_ERRS   RO     cut words plus counted stray beats
-0x080   HIST0..15    RO     words corrected with 0, 1, .. 15 or more changed
-                            symbols, bin i at 0x080 + 8*i
+0x068   FRAME_ERRS   RO     cut words plus counted stray beats of the
+                            receive side only (the encoder's are not
+                            counted)
+0x080   HIST0..15    RO     words with ``rx_sts_uncorr`` clear and 0, 1, ..
+                            15 or more changed symbols, detect-only words
+                            included, bin i at 0x080 + 8*i
 ======= ============ ====== ==================================================
 
 Fields not listed read zero. ``RX_CODE`` and ``TX_CODE`` read back the last

@@ -241,7 +241,9 @@ that passes its check. A lane locks on two sightings at the same offset with
 the same label exactly ``AM_PERIOD`` cycles apart, and adopts that label at
 lock. A lane keeps the first sighting as its candidate for exactly one period
 and ignores other sightings meanwhile, so one false sighting delays a lock by
-at most one period.
+at most one period. The marker that unlocks a lane (see Locked lane) can be
+the first sighting of its new search, for example when a slip has moved that
+marker into the next PHY word.
 
 Locked lane
 ~~~~~~~~~~~
@@ -273,16 +275,24 @@ with its word.
 Common marker time and delays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The receive half keeps one common marker time T. Only the framing lane
-(label 32) sets T: when a lane with label 32 locks and T is not set, T is set
-to that lane's marker time plus SKEW_WORDS cycles, and lanes that locked
-before it wait. Every locked lane is then placed at its next marker: its
-delay is T minus its marker time, modulo AM_PERIOD, which must lie in
-``[0, 2 * SKEW_WORDS]``. A lane within range is aligned: it is locked, in
-range and has adopted a label. A lane outside range stays erased, sets the
-sticky cause SKEW, and is not placed again until it loses lock or the lanes
-restart. A lane that locks again after a fault is placed against the same T
-and comes back without touching the other lanes.
+The receive half keeps one common marker time T. A lane's marker time is the
+``phy_rx_clk`` cycle of the PHY word that completes the first word of its
+marker (at a non-zero bit offset, the second of the two PHY words it takes
+bits from). Only the framing lane (label 32) sets T: when a lane with label
+32 locks and T is not set, T is set to that lane's marker time plus
+SKEW_WORDS cycles, and lanes that locked before it wait. A lane is placed at
+its first marker from the one that sets T on, and a lane that locks while T
+is set is placed at the marker at which it locks. Its delay is T minus its
+marker time, modulo AM_PERIOD, which must lie in ``[0, 2 * SKEW_WORDS]``, so
+the framing lane that sets T has a delay of SKEW_WORDS. A lane within range
+is aligned: it is locked, in range and has adopted a label. A lane outside
+range stays erased, sets the sticky cause SKEW, and is not placed again until
+it loses lock or the lanes restart. A lane that locks again after a fault is
+placed against the same T and comes back without touching the other lanes.
+Its words before that marker were taken at its locked offset, so it is
+delivered unerased from a beat between 2 * SKEW_WORDS - 6 beats before the
+marker at which it is placed and the third beat after that marker's last
+beat. Which beat exactly is free.
 
 Every working lane is within SKEW_WORDS words (39 UI by default) of the
 framing lane, so its delay fits. Taking T from the framing lane alone keeps a
@@ -302,6 +312,9 @@ Every lane restarts its search and T is cleared when:
 * the receive half leaves reset (see Resets).
 
 This is how the block follows a far end that restarted its marker schedule.
+A restart sets the sticky cause FRAMING_LOST when the framing lane had a
+source up to it. The restart itself does not set LANE_LOST (the loss of the
+last aligned lane does), but every lane it unlocks counts a loss of lock.
 
 PRBS check
 ~~~~~~~~~~
@@ -361,7 +374,9 @@ with another or lost without a status.
   stays stopped as if the framing lane had no source up to the first marker
   after the stop whose check on the framing lane is good. The rule holds in
   beat order: beats sent before that marker stay stopped, and delivery may
-  resume with the beats after it.
+  resume with the beats after it. Undecodable symbols that arrive while
+  delivery is stopped are not counted and do not count as the previous one.
+  Those that arrive while delivery waits for a DATA_SOC after a break do.
 * After any break in delivery, nothing is delivered until the next DATA_SOC,
   which is delivered. Breaks are: the end of a restart or of a reset of the
   receive half, the framing lane getting a source again, the end of a stop,
@@ -572,7 +587,9 @@ Each receive counter's high word sits 4 bytes above its low word, and the
 high word is read on the ``clk`` side with one wait state. Fields not listed
 read zero. LANE_STATE's label, bit offset and delay are meaningful only while
 the bits that own them are set (label and offset when LOCKED, delay when
-ALIGNED or OUT_OF_RANGE). A LANE_SEL at or above PHYS_LANES reads zero.
+ALIGNED or OUT_OF_RANGE). The bit offset is the bit of a PHY word that
+carries bit 0 of the lane's word, and the delay is the one defined under
+Common marker time and delays. A LANE_SEL at or above PHYS_LANES reads zero.
 
 STATUS.ALIGNED and ``rx_aligned`` are high while T is set and the framing
 lane has a source. STATUS.FRAMING_UP is high while delivery is not stopped

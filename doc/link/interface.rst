@@ -272,7 +272,9 @@ yet acknowledged one up to the last one taken, at most ``TX_FLITS``.
 Slot choice
 ~~~~~~~~~~~
 
-At the start of every flit slot the transmit half picks, in this order:
+Each flit slot is chosen as soon as at most four earlier beats (at the
+default size, the last beats of the flit before it) still wait for
+``line_tx``. The transmit half picks, in this order:
 
 #. before the end is up, an INIT;
 #. the oldest entry of the selective replay queue;
@@ -281,9 +283,14 @@ At the start of every flit slot the transmit half picks, in this order:
 #. a NOP.
 
 So no slot is left empty while the line is ready. A replayed flit keeps its
-sequence number and payload and gets a new header and CRC. Every payload flit
-and NOP carries the current ack of the receive half, and at most one request
-(see Requests). A NOP never takes a sequence number and is never stored.
+sequence number and payload and gets a new header and CRC. The header (ack,
+request and ``init_seen``) is built three cycles after the slot is chosen,
+before the line takes beat 0, and the finished beats then wait while
+``line_tx_ready`` is low. Under backpressure a header can therefore be older
+than the cycle in which it leaves. Every payload flit and NOP carries the ack
+of the receive half as it stands when its header is built, and at most one
+request (see Requests). A NOP never takes a sequence number and is never
+stored.
 
 Acknowledgement
 ~~~~~~~~~~~~~~~
@@ -427,7 +434,7 @@ Requests
 ~~~~~~~~
 
 Every outgoing payload flit and NOP header carries at most one request,
-chosen when its beat 0 is built, in this order:
+chosen when the header is built, in this order:
 
 #. a go-back-N request, when one is due, from the first hole or from H when
    no hole is open;
@@ -435,14 +442,14 @@ chosen when its beat 0 is built, in this order:
 #. a selective request for the lowest hole not yet requested.
 
 A request goes out once and then is no longer due. A taken selective request
-marks its number requested only if it still lies in ``[D, H]``, and a
-request for H is dropped if H moves before it goes out. Each hole is requested
-once, and a selective request for H after a bad flit marks H as requested,
-so a hole at H found later is not requested again. A go-back-N request is
-made due by a flit or NOP past the window, and at most once until the
-re-request timer next expires. When a go-back-N request goes out, every open
-hole is marked requested, because the replay will carry them all. Requests
-sent are counted in REQ_SEL and REQ_GBN.
+marks its number requested only if it still lies in ``[D, H]``, and a request
+for H is dropped if H moves before its header is built. Each hole is requested
+once, and a selective request for H after a bad flit marks H as requested, so
+a hole at H found later is not requested again. A go-back-N request is made
+due by a flit or NOP past the window, and at most once until the re-request
+timer next expires. When a go-back-N request goes out, every open hole is
+marked requested, because the replay will carry them all. Requests sent are
+counted in REQ_SEL and REQ_GBN.
 
 We do not send go-back-N merely because many holes are open. The window
 holds at most ``RX_FLITS`` holes, each is asked for in one header, and a
@@ -473,8 +480,9 @@ Delivery
 ~~~~~~~~
 
 Whenever slot D is valid, the flit is sent to the protocol port, the slot's
-valid bit is cleared and D moves on. A good in-order flit leaves within 6
-cycles of its last line beat (target below).
+valid bit is cleared and D moves on. A flit whose slot becomes valid while
+the flit before it is still leaving follows it back to back. The delay from
+the line is given under Targets.
 
 Events in one cycle
 -------------------
@@ -559,8 +567,15 @@ Offset  Name             Access Contents
 0x014   REPLAY_LIMIT     RW     [7:0] expiries, reset 8
 0x018   REQ_TIMEOUT      RW     [15:0] cycles, reset 512
 0x01C   INIT_HOLDOFF     RW     [15:0] cycles after reset in which every
-                                received flit is ignored, reset 1024; must
-                                cover the round trip plus the reset skew
+                                received flit is ignored, reset 1024. It
+                                must cover the round trip plus the reset
+                                skew. The register is read afresh in every
+                                cycle while the hold-off runs, so a write
+                                during it shortens or lengthens it. Once the
+                                hold-off is over, a write changes only the
+                                value read back, because the hold-off runs
+                                again only after a reset, which also
+                                returns the register to 1024.
 0x040   TX_PAYLOAD       RO     payload flits sent for the first time
 0x048   TX_NOPS          RO     NOP and INIT flits sent
 0x050   TX_REPLAYS       RO     payload flits sent again
@@ -630,8 +645,11 @@ measure them named in the README.
   ``FLIT_BEATS`` phases against the NOP slots. At the other phases the flit
   waits for the NOP in progress, up to ``FLIT_BEATS - 1`` cycles more, and
   that wait is reported beside the target.
-* A good in-order flit's first delivered transfer follows its last line beat
-  within 6 cycles.
+* A good flit whose predecessors have all arrived has its first delivered
+  transfer within 6 cycles of its last line beat or, when the flit before it
+  has not left by then, in the cycle after that flit's last transfer. A flit
+  that arrives while the backlog behind a filled hole drains therefore
+  leaves right behind it.
 * With no errors and a round trip of up to 400 cycles, every slot carries
   payload while the protocol layer offers it.
 * Saturated traffic, round trip 400 cycles, independent bad flits each way:
