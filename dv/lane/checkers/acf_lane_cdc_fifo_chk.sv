@@ -8,8 +8,6 @@ module acf_lane_cdc_fifo_chk #(
     input logic wr_rst_n,
     input logic rd_clk,
     input logic rd_rst_n,
-    input logic fifo_wr_rst_n,
-    input logic fifo_rd_rst_n,
     input logic wr_en,
     input logic [WIDTH-1:0] wr_data,
     input logic wr_full,
@@ -41,53 +39,66 @@ module acf_lane_cdc_fifo_chk #(
 
   assign level = fifo_wr_bin_q - fifo_rd_bin_q;
   assign wr_view_level = fifo_wr_bin_q - gray_to_bin(fifo_rd_gray_sync);
-  assign both_out_of_reset = fifo_wr_rst_n && fifo_rd_rst_n;
+  assign both_out_of_reset = wr_rst_n && rd_rst_n;
 
   // Shadow copy of every entry, taken at its write
   logic [WIDTH-1:0] shadow[DEPTH];
   logic [ADDR_W-1:0] rd_addr_q;
 
   always_ff @(posedge wr_clk) begin
-    if (fifo_wr_rst_n && fifo_wr_take) shadow[fifo_wr_bin_q[ADDR_W-1:0]] <= wr_data;
+    if (wr_rst_n && fifo_wr_take) shadow[fifo_wr_bin_q[ADDR_W-1:0]] <= wr_data;
   end
 
   always_ff @(posedge rd_clk) rd_addr_q <= fifo_rd_bin_q[ADDR_W-1:0];
 
+  // Entries written while both sides were out of reset and not yet taken.
+  // The write side marks an entry, the read side clears it as it takes it,
+  // and a reset of either side clears them all.
+  logic [DEPTH-1:0] entry_ready;
+
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) entry_ready <= '0;
+    else if (fifo_wr_take) entry_ready[fifo_wr_bin_q[ADDR_W-1:0]] <= rd_rst_n;
+  end
+
+  always @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) entry_ready <= '0;
+    else if (fifo_rd_take) entry_ready[fifo_rd_bin_q[ADDR_W-1:0]] <= 1'b0;
+  end
+
   // Gray pointers
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!fifo_wr_rst_n) $countones(
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $countones(
       fifo_wr_gray_q ^ $past(fifo_wr_gray_q)
   ) <= 1);
 
   a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!fifo_rd_rst_n) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $countones(
       fifo_rd_gray_q ^ $past(fifo_rd_gray_q)
   ) <= 1);
 
   a_wr_gray_of_bin :
-  assert property (@(posedge wr_clk) disable iff (!fifo_wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
     fifo_wr_gray_q == (fifo_wr_bin_q ^ (fifo_wr_bin_q >> 1)));
 
   a_rd_gray_of_bin :
-  assert property (@(posedge rd_clk) disable iff (!fifo_rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
     fifo_rd_gray_q == (fifo_rd_bin_q ^ (fifo_rd_bin_q >> 1)));
 
   // Writes: a write comes only in a cycle after wr_full was low, or while it
   // is low, and always finds a free entry
   a_no_write_when_full :
-  assert property (@(posedge wr_clk) disable iff (!fifo_wr_rst_n) wr_en |-> !wr_full || !$past(
-      wr_full
-  ));
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_en |-> !wr_full || !$past(wr_full));
 
   a_write_taken :
-  assert property (@(posedge wr_clk) disable iff (!fifo_wr_rst_n) wr_en |-> fifo_wr_take);
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_en |-> fifo_wr_take);
 
   a_no_overflow :
   assert property (@(posedge wr_clk) disable iff (!both_out_of_reset) level <= DEPTH);
 
   a_full_flag :
-  assert property (@(posedge wr_clk) disable iff (!fifo_wr_rst_n) $past(
-      fifo_wr_rst_n
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $past(
+      wr_rst_n
   ) |-> wr_full == (PTR_W'(fifo_wr_bin_q - gray_to_bin(
       $past(fifo_rd_gray_sync)
   )) >= DEPTH - 1));
@@ -100,11 +111,27 @@ module acf_lane_cdc_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!both_out_of_reset) fifo_rd_take |-> level != 0);
 
   a_valid_after_read :
-  assert property (@(posedge rd_clk) disable iff (!fifo_rd_rst_n) $past(
-      fifo_rd_rst_n
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $past(
+      rd_rst_n
   ) |-> rd_valid == $past(
       fifo_rd_take
   ));
+
+  // Resets. The read side enters reset no later than the write side and
+  // leaves it first. The write side follows a release through its
+  // synchronizer, so it may still be in reset for up to three of its edges
+  // after the read side has left.
+  a_rd_reset_covers_wr :
+  assert property (@(posedge wr_clk) !wr_rst_n |-> !rd_rst_n || !$past(
+      rd_rst_n
+  ) || !$past(
+      rd_rst_n, 2
+  ) || !$past(
+      rd_rst_n, 3
+  ));
+
+  a_wr_leaves_after_rd :
+  assert property (@(posedge wr_clk) $rose(wr_rst_n) |-> rd_rst_n);
 
   // A flop that starts in reset, with no falling edge of its reset, is reset
   // only at the first clock edge, so the check starts after it
@@ -117,16 +144,24 @@ module acf_lane_cdc_fifo_chk #(
   a_valid_low_in_reset :
   assert property (@(posedge rd_clk) rd_started && !(wr_rst_n && rd_rst_n) |-> !rd_valid);
 
+  a_take_written_entry :
+  assert property (@(posedge rd_clk) rd_started && fifo_rd_take |-> entry_ready[fifo_rd_bin_q[
+      ADDR_W-1:0
+  ]]);
+
   a_entry_unchanged :
-  assert property (@(posedge rd_clk) disable iff (!both_out_of_reset)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
     rd_valid |-> rd_data == shadow[rd_addr_q]);
 
   // Cases the tests must reach
   c_full :
-  cover property (@(posedge wr_clk) disable iff (!fifo_wr_rst_n) wr_full && wr_en);
+  cover property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_full && wr_en);
+
+  c_write_in_rd_reset :
+  cover property (@(posedge wr_clk) wr_rst_n && !rd_rst_n && wr_en);
 
   c_write_first_cycle :
-  cover property (@(posedge wr_clk) $rose(fifo_wr_rst_n) ##2 wr_en);
+  cover property (@(posedge wr_clk) $rose(wr_rst_n) ##2 wr_en);
 
 endmodule
 
@@ -139,8 +174,6 @@ bind acf_lane_cdc_fifo acf_lane_cdc_fifo_chk #(
     .wr_rst_n(wr_rst_n),
     .rd_clk(rd_clk),
     .rd_rst_n(rd_rst_n),
-    .fifo_wr_rst_n(fifo_wr_rst_n),
-    .fifo_rd_rst_n(fifo_rd_rst_n),
     .wr_en(wr_en),
     .wr_data(wr_data),
     .wr_full(wr_full),

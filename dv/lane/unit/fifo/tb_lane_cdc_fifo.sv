@@ -1,6 +1,6 @@
 `timescale 1ns / 1ps
 
-// Unit testbench of the receive clock-crossing FIFO with two free-running clocks
+// Unit testbench of the receive clock-crossing FIFO and its reset controller
 module tb_lane_cdc_fifo;
 
   localparam integer DATA_LANES = 32;
@@ -12,20 +12,40 @@ module tb_lane_cdc_fifo;
   `include "acf_lane_defs.vh"
 
   localparam real READ_PERIOD = 2.777;
+  localparam int READ_PERIOD_PS = 2777;
   // Writer to reader latency budget in read cycles, from the write edge: the
   // pointer crossing and the read register
   localparam real LATENCY_BUDGET = 5.0;
   localparam real DRIFT_ALLOWANCE = 3.0;
 
+  // Reset timing in edges of the clock of the side that moves. A request
+  // that meets the controller still settling a move waits for it.
+  localparam int CLK_SIDE_FIRST = 3;
+  localparam int CLK_SIDE_LAST = 4;
+  localparam int PHY_SIDE_FIRST = 2;
+  localparam int PHY_SIDE_LAST = 3;
+  localparam int SETTLE_EDGES = 24;
+
   logic wr_clk = 1'b0;
   logic rd_clk = 1'b0;
-  logic wr_rst_n;
-  logic rd_rst_n;
+  logic rst_n;
+  logic phy_rx_rst_n;
+  wire wr_rst_n;
+  wire rd_rst_n;
   logic wr_en = 1'b0;
   logic [FIFO_W-1:0] wr_data = '0;
   logic wr_full;
   logic rd_valid;
   logic [FIFO_W-1:0] rd_data;
+
+  acf_lane_rx_reset u_rx_reset (
+      .clk(rd_clk),
+      .rst_n(rst_n),
+      .phy_rx_clk(wr_clk),
+      .phy_rx_rst_n(phy_rx_rst_n),
+      .rx_rst_n(rd_rst_n),
+      .phy_rst_n(wr_rst_n)
+  );
 
   acf_lane_cdc_fifo #(
       .WIDTH(FIFO_W),
@@ -116,6 +136,10 @@ module tb_lane_cdc_fifo;
   int full_cycles;
   int peak_level;
   int resets_done;
+  int receive_resets;
+  int block_resets;
+  int lost_writes;
+  int flushed;
   int first_cycle_writes;
   real latency_min;
   real latency_max;
@@ -140,14 +164,24 @@ module tb_lane_cdc_fifo;
     bit want;
     bit first_allowed;
 
-    if (wr_en && !wr_window) begin
-      sb_data.push_back(wr_data);
-      sb_time.push_back($realtime);
-      written++;
+    // A write taken while the read side is in reset is lost with the reset,
+    // and so is one that the write side's reset meets
+    if (wr_en) begin
+      if (wr_rst_n && rd_rst_n) begin
+        sb_data.push_back(wr_data);
+        sb_time.push_back($realtime);
+        written++;
+      end else begin
+        lost_writes++;
+      end
     end
     if (sb_data.size() > peak_level) peak_level = sb_data.size();
 
-    // A reset of either side holds the write side until wr_full falls
+    // The write side's reset holds the writer until wr_full falls
+    if (!wr_rst_n && !wr_window) begin
+      wr_window = 1'b1;
+      window_edges = 0;
+    end
     first_allowed = 1'b0;
     if (wr_window && wr_rst_n && rd_rst_n) begin
       window_edges++;
@@ -159,7 +193,9 @@ module tb_lane_cdc_fifo;
       end
     end
 
-    if (!wr_window && wr_full) begin
+    // Once the read side is in reset, its pointer returns to zero, and the
+    // write side may see the FIFO full until its own reset
+    if (!wr_window && wr_full && rd_rst_n) begin
       full_cycles++;
       if (!expect_full) fail("wr_full high in a run that must never fill the FIFO");
     end
@@ -171,7 +207,7 @@ module tb_lane_cdc_fifo;
       want = 1'b1;
       first_cycle_writes++;
     end
-    if (want && (wr_window || !wr_rst_n || !rd_rst_n)) want = 1'b0;
+    if (want && (wr_window || !wr_rst_n)) want = 1'b0;
     if (want && wr_full) begin
       dropped++;
       want = 1'b0;
@@ -191,6 +227,13 @@ module tb_lane_cdc_fifo;
   always @(posedge rd_clk) begin
     if (last_rd_edge != 0.0) check_read();
     last_rd_edge = $realtime;
+  end
+
+  // The read side's reset discards every entry not yet read
+  always @(negedge rd_rst_n) begin
+    flushed += sb_data.size();
+    sb_data.delete();
+    sb_time.delete();
   end
 
   task automatic check_read();
@@ -214,29 +257,112 @@ module tb_lane_cdc_fifo;
     end
   endtask
 
-  // Reset of one side alone, asserted at a random time and released on an
-  // edge of its own clock. Entries held at the assertion are lost.
-  task automatic lone_reset(bit write_side);
-    // Between read edges, so that the flush below never meets a read
-    #((1 + rnd(1387)) * 0.001);
-    if (write_side) wr_rst_n = 1'b0;
-    else rd_rst_n = 1'b0;
-    sb_data.delete();
-    sb_time.delete();
-    wr_window = 1'b1;
-    window_edges = 0;
+  // Reset moves. The PHY side's delay is counted in wr_clk edges from the
+  // clk side's last move, so an edge in the same time step is not counted.
+  int unsigned wr_edges;
+  int unsigned wr_edges_at_rd_move;
+  int rx_up_edges;
+
+  always @(posedge wr_clk) wr_edges++;
+
+  always @(rd_rst_n) wr_edges_at_rd_move = wr_edges;
+
+  always @(posedge rd_clk) rx_up_edges <= rd_rst_n && wr_rst_n ? rx_up_edges + 1 : 0;
+
+  // A point of the clk period, never on an edge
+  task automatic random_point();
+    #((1 + rnd(READ_PERIOD_PS - 2)) * 0.001);
+  endtask
+
+  // Waits for the clk side's reset to reach a level, counting clk edges
+  // from the call, and checks the count when first is not zero
+  task automatic clk_side(bit level, int first, int last, string cause);
+    int edges;
+    edges = 0;
+    while (rd_rst_n !== level && edges < SETTLE_EDGES) begin
+      @(posedge rd_clk);
+      edges++;
+      #0.001;
+    end
+    checks++;
+    if (rd_rst_n !== level)
+      fail($sformatf(
+           "clk side not %s reset %0d edges after %s", level ? "out of" : "in", edges, cause));
+    else if (first != 0 && (edges < first || edges > last))
+      fail($sformatf(
+           "clk side %s reset at edge %0d after %s", level ? "left" : "entered", edges, cause));
+    if (!level) begin
+      checks++;
+      if (rd_valid !== 1'b0) fail("rd_valid high in reset");
+    end
+  endtask
+
+  // Waits for the PHY side to follow the clk side's last move
+  task automatic phy_side(bit level);
+    int edges;
+    while (wr_rst_n !== level && wr_edges - wr_edges_at_rd_move <= PHY_SIDE_LAST + 1) begin
+      @(posedge wr_clk);
+      #0.001;
+    end
+    edges = wr_edges - wr_edges_at_rd_move;
+    checks++;
+    if (wr_rst_n !== level)
+      fail($sformatf(
+           "PHY side not %s reset %0d edges after the clk side", level ? "out of" : "in", edges));
+    else if (edges < PHY_SIDE_FIRST || edges > PHY_SIDE_LAST)
+      fail($sformatf("PHY side followed the clk side at edge %0d", edges));
+    if (!level) begin
+      checks++;
+      if (wr_full !== 1'b1) fail("wr_full low in reset");
+    end
+  endtask
+
+  // Reset of the receive half by phy_rx_rst_n, at random points of the clk
+  // period and in mid-traffic. Sometimes a second request follows the
+  // release closely, so that it meets the controller still leaving reset.
+  task automatic receive_reset();
+    bit settled;
+
+    settled = rx_up_edges >= CLK_SIDE_FIRST;
+    random_point();
+    phy_rx_rst_n = 1'b0;
+    clk_side(1'b0, settled ? CLK_SIDE_FIRST : 0, CLK_SIDE_LAST, "phy_rx_rst_n fell");
+    phy_side(1'b0);
+    repeat (2 + rnd(11)) @(posedge rd_clk);
+
+    if (rnd(2) == 0) begin
+      random_point();
+      phy_rx_rst_n = 1'b1;
+      repeat (rnd(7)) @(posedge rd_clk);
+      random_point();
+      phy_rx_rst_n = 1'b0;
+      repeat (SETTLE_EDGES + rnd(4)) @(posedge rd_clk);
+      checks++;
+      if (rd_rst_n !== 1'b0 || wr_rst_n !== 1'b0) fail("a request after a short release was lost");
+    end
+
+    random_point();
+    phy_rx_rst_n = 1'b1;
+    clk_side(1'b1, CLK_SIDE_FIRST, CLK_SIDE_LAST, "phy_rx_rst_n rose");
+    phy_side(1'b1);
+    receive_resets++;
+  endtask
+
+  // Reset of the whole block: rst_n clears both sides at once and is
+  // released synchronously to clk
+  task automatic block_reset();
+    random_point();
+    rst_n = 1'b0;
     #0.001;
     checks++;
+    if (rd_rst_n !== 1'b0 || wr_rst_n !== 1'b0) fail("a side out of reset with rst_n low");
     if (rd_valid !== 1'b0) fail("rd_valid high in reset");
     if (wr_full !== 1'b1) fail("wr_full low in reset");
-    if (write_side) begin
-      repeat (1 + rnd(6)) @(posedge wr_clk);
-      wr_rst_n <= 1'b1;
-    end else begin
-      repeat (1 + rnd(6)) @(posedge rd_clk);
-      rd_rst_n <= 1'b1;
-    end
-    resets_done++;
+    repeat (1 + rnd(6)) @(posedge rd_clk);
+    rst_n <= 1'b1;
+    clk_side(1'b1, CLK_SIDE_FIRST, CLK_SIDE_FIRST, "rst_n rose");
+    phy_side(1'b1);
+    block_resets++;
   endtask
 
   task automatic drain(int limit);
@@ -266,17 +392,17 @@ module tb_lane_cdc_fifo;
     int  seed;
     real phase;
     int  reset_every;
-    bit  write_side;
+    bit  whole_block;
     int  full_wanted;
     int  gaps_wanted;
 
     // Both resets fall after time 0, so that a random start state is reset
     // at once rather than at the first clock edge
-    wr_rst_n = 1'b1;
-    rd_rst_n = 1'b1;
+    rst_n = 1'b1;
+    phy_rx_rst_n = 1'b1;
     #0.001;
-    wr_rst_n = 1'b0;
-    rd_rst_n = 1'b0;
+    rst_n = 1'b0;
+    phy_rx_rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ppm=%d", ppm)) ppm = 0;
     if (!$value$plusargs("period=%d", marker_period)) marker_period = AM_PERIOD;
@@ -296,6 +422,12 @@ module tb_lane_cdc_fifo;
     full_cycles = 0;
     peak_level = 0;
     resets_done = 0;
+    receive_resets = 0;
+    block_resets = 0;
+    lost_writes = 0;
+    flushed = 0;
+    wr_edges = 0;
+    wr_edges_at_rd_move = 0;
     first_cycle_writes = 0;
     latency_min = 1.0e9;
     latency_max = 0.0;
@@ -318,23 +450,28 @@ module tb_lane_cdc_fifo;
 
     clocks_set = 1'b1;
 
-    // Both resets, released in their own clocks
+    // Out of reset, the receive half's request first
     #(10 * READ_PERIOD);
-    @(posedge wr_clk);
-    wr_rst_n <= 1'b1;
+    random_point();
+    phy_rx_rst_n = 1'b1;
     @(posedge rd_clk);
-    rd_rst_n <= 1'b1;
+    rst_n <= 1'b1;
+    clk_side(1'b1, CLK_SIDE_FIRST, CLK_SIDE_FIRST, "rst_n rose");
+    phy_side(1'b1);
 
-    // Traffic, with each side reset alone at spread-out times
+    // Traffic, with resets of the receive half and of the block in turn at
+    // spread-out times
     writing = 1'b1;
     reset_every = resets > 0 ? beats / (2 * resets + 1) : beats + 1;
-    write_side = 1'b1;
+    whole_block = 1'b0;
     while (written < beats) begin
       @(posedge rd_clk);
       if (resets_done < 2 * resets && written > (resets_done + 1) * reset_every) begin
-        lone_reset(write_side);
+        if (whole_block) block_reset();
+        else receive_reset();
+        resets_done++;
         if (rnd(2) == 0) quiet_after_reset();
-        write_side = !write_side;
+        whole_block = !whole_block;
       end
     end
     drain(100000);
@@ -345,8 +482,11 @@ module tb_lane_cdc_fifo;
     $display("tb_lane_cdc_fifo: peak occupancy %0d of %0d entries", peak_level, FIFO_DEPTH);
     $display("tb_lane_cdc_fifo: write-to-read latency %.3f to %.3f read cycles", latency_min,
              latency_max);
-    $display("tb_lane_cdc_fifo: %0d lone resets, %0d writes in the first cycle allowed after one",
-             resets_done, first_cycle_writes);
+    $display(
+        "tb_lane_cdc_fifo: %0d resets of the receive half and %0d of the block, %0d entries discarded, %0d writes lost in reset",
+        receive_resets, block_resets, flushed, lost_writes);
+    $display("tb_lane_cdc_fifo: %0d writes in the first cycle allowed after a reset",
+             first_cycle_writes);
 
     // Run-level checks
     checks++;
@@ -364,7 +504,8 @@ module tb_lane_cdc_fifo;
            "latency moved from %.3f to %.3f cycles at equal frequencies", latency_min, latency_max
            ));
     checks++;
-    if (resets_done != 2 * resets) fail("not every reset was applied");
+    if (resets_done != 2 * resets || receive_resets != resets || block_resets != resets)
+      fail("not every reset was applied");
     checks++;
     if (resets > 0 && first_cycle_writes == 0) fail("no write in the first cycle after a reset");
 
