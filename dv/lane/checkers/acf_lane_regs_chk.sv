@@ -24,15 +24,21 @@ module acf_lane_regs_chk #(
     reg_rd_tag,
     rxs_rd_tag,
     reg_cause_ack,
+    rx_aligned,
     irq,
     apb_setup_q,
     apb_wait_q,
     phy_read,
     rd_start,
+    rd_answer,
+    rd_done,
+    rd_fail,
     reg_rx_in_reset,
     reg_cfg_ack_sync,
     reg_rd_ack_sync,
     reg_rd_busy_q,
+    reg_aligned_sync,
+    reg_framing_up_sync,
     cause_event,
     reg_cause_q,
     reg_irq_en_q
@@ -58,15 +64,21 @@ module acf_lane_regs_chk #(
   input logic [RD_TAG_W-1:0] reg_rd_tag;
   input logic [RD_TAG_W-1:0] rxs_rd_tag;
   input logic [PHY_CAUSES-1:0] reg_cause_ack;
+  input logic rx_aligned;
   input logic irq;
   input logic apb_setup_q;
   input logic apb_wait_q;
   input logic phy_read;
   input logic rd_start;
+  input logic rd_answer;
+  input logic rd_done;
+  input logic rd_fail;
   input logic reg_rx_in_reset;
   input logic reg_cfg_ack_sync;
   input logic reg_rd_ack_sync;
   input logic reg_rd_busy_q;
+  input logic reg_aligned_sync;
+  input logic reg_framing_up_sync;
   input logic [PHY_CAUSES-1:0] cause_event;
   input logic [CAUSES-1:0] reg_cause_q;
   input logic [CAUSES-1:0] reg_irq_en_q;
@@ -191,6 +203,79 @@ module acf_lane_regs_chk #(
     end
   endgenerate
 
+  // Receive-half values that flops on rst_n alone sample. While rst_n is
+  // high they must change only at a rising edge of clk, or a reset of the
+  // receive half asserted or released off the clock reaches those flops on
+  // a path that no timing check covers. Each watcher counts the changes it
+  // sees at a time with no rising edge of clk, and the assertions report a
+  // count that moved during the cycle.
+  realtime clk_rise_at = 0.0;
+  bit armed = 1'b0;
+  longint unsigned judged = 0;
+  int unsigned answer_moves = 0;
+  int unsigned done_moves = 0;
+  int unsigned fail_moves = 0;
+  int unsigned cause_moves = 0;
+  int unsigned in_reset_moves = 0;
+  int unsigned aligned_moves = 0;
+  int unsigned status_moves = 0;
+  int unsigned blocked_moves = 0;
+
+  // Values start unknown, so nothing is judged before the first reset
+  always @(negedge rst_n) armed = 1'b1;
+
+  always @(posedge clk) begin
+    clk_rise_at = $realtime;
+    if (rst_n === 1'b0) armed = 1'b1;
+  end
+
+  function automatic bit between_edges();
+    if (!armed || rst_n !== 1'b1) return 1'b0;
+    judged++;
+    return $realtime != clk_rise_at;
+  endfunction
+
+  always @(rd_answer) if (between_edges()) answer_moves++;
+  always @(rd_done) if (between_edges()) done_moves++;
+  always @(rd_fail) if (between_edges()) fail_moves++;
+  always @(cause_event) if (between_edges()) cause_moves++;
+  always @(reg_rx_in_reset) if (between_edges()) in_reset_moves++;
+  always @(rx_aligned) if (between_edges()) aligned_moves++;
+  always @(reg_aligned_sync or reg_framing_up_sync) if (between_edges()) status_moves++;
+  always @(reg_rd_busy_q) if (between_edges()) blocked_moves++;
+
+  a_answer_on_clk_edge :
+  assert property (@(posedge clk) $stable(answer_moves));
+
+  a_done_on_clk_edge :
+  assert property (@(posedge clk) $stable(done_moves));
+
+  a_fail_on_clk_edge :
+  assert property (@(posedge clk) $stable(fail_moves));
+
+  a_cause_event_on_clk_edge :
+  assert property (@(posedge clk) $stable(cause_moves));
+
+  a_rx_in_reset_on_clk_edge :
+  assert property (@(posedge clk) $stable(in_reset_moves));
+
+  a_rx_aligned_on_clk_edge :
+  assert property (@(posedge clk) $stable(aligned_moves));
+
+  a_status_sync_on_clk_edge :
+  assert property (@(posedge clk) $stable(status_moves));
+
+  a_read_blocked_on_clk_edge :
+  assert property (@(posedge clk) $stable(blocked_moves));
+
+  final
+    $display(
+        "%m: %0d changes of receive-half values judged, %0d between clk edges",
+        judged,
+        answer_moves + done_moves + fail_moves + cause_moves + in_reset_moves + aligned_moves +
+            status_moves + blocked_moves
+    );
+
   c_time_out :
   cover property (@(posedge clk) disable iff (!rst_n) apb_wait_q ##1 pready && pslverr);
 
@@ -227,15 +312,21 @@ bind acf_lane_regs acf_lane_regs_chk #(
     .reg_rd_tag(reg_rd_tag),
     .rxs_rd_tag(rxs_rd_tag),
     .reg_cause_ack(reg_cause_ack),
+    .rx_aligned(rx_aligned),
     .irq(irq),
     .apb_setup_q(apb_setup_q),
     .apb_wait_q(apb_wait_q),
     .phy_read(phy_read),
     .rd_start(rd_start),
+    .rd_answer(rd_answer),
+    .rd_done(rd_done),
+    .rd_fail(rd_fail),
     .reg_rx_in_reset(reg_rx_in_reset),
     .reg_cfg_ack_sync(reg_cfg_ack_sync),
     .reg_rd_ack_sync(reg_rd_ack_sync),
     .reg_rd_busy_q(reg_rd_busy_q),
+    .reg_aligned_sync(reg_aligned_sync),
+    .reg_framing_up_sync(reg_framing_up_sync),
     .cause_event(cause_event),
     .reg_cause_q(reg_cause_q),
     .reg_irq_en_q(reg_irq_en_q)

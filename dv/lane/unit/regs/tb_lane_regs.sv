@@ -82,28 +82,24 @@ module tb_lane_regs;
     else phy_clk = 1'b0;
   end
 
-  // Reset domains as the block's top level makes them. The synchronizers
-  // may start low from a random state, so both outputs are held high until
-  // the first reset to give every flop a falling reset edge.
-  wire  rx_any_rst_n = rst_n & phy_rx_rst_n;
-  wire  rx_rst_sync;
-  wire  phy_rst_sync;
+  // Reset domains from the receive half's reset controller, as in the block.
+  // Its flops start unknown, so both outputs are held high until the first
+  // reset to give every flop behind them a falling reset edge.
+  wire  rx_rst_ctrl;
+  wire  phy_rst_ctrl;
   logic reset_start = 1'b1;
 
-  acf_reset_sync u_rx_reset (
+  acf_lane_rx_reset u_rx_reset (
       .clk(clk),
-      .rst_in_n(rx_any_rst_n),
-      .rst_out_n(rx_rst_sync)
+      .rst_n(rst_n),
+      .phy_rx_clk(phy_clk),
+      .phy_rx_rst_n(phy_rx_rst_n),
+      .rx_rst_n(rx_rst_ctrl),
+      .phy_rst_n(phy_rst_ctrl)
   );
 
-  acf_reset_sync u_phy_reset (
-      .clk(phy_clk),
-      .rst_in_n(rx_any_rst_n),
-      .rst_out_n(phy_rst_sync)
-  );
-
-  assign rx_rst_n  = rx_rst_sync | reset_start;
-  assign phy_rst_n = phy_rst_sync | reset_start;
+  assign rx_rst_n  = rx_rst_ctrl | reset_start;
+  assign phy_rst_n = phy_rst_ctrl | reset_start;
 
   acf_lane_regs #(
       .DATA_LANES (DATA_LANES),
@@ -173,6 +169,8 @@ module tb_lane_regs;
   int late_answers;
   int reset_reads;
   int reset_cut_reads;
+  int reset_answered_reads;
+  int release_reads;
   int stale_tags;
   int first_cycle_reads;
   int first_cycle_accesses;
@@ -195,6 +193,28 @@ module tb_lane_regs;
   task automatic check(bit ok, string what);
     if (ok) checks++;
     else fail(what);
+  endtask
+
+  // Time of the n-th rising edge of clk at or after a time. An edge in the
+  // same timestep counts, because a synchronizer may take the change there.
+  function automatic longint clk_rise(longint at, int n);
+    longint first;
+    first = at <= HALF ? 0 : (at - HALF + CYCLE - 1) / CYCLE;
+    return HALF + (first + n - 1) * CYCLE;
+  endfunction
+
+  // The clk side follows phy_rx_rst_n at its third or fourth rising edge of
+  // clk, once the PHY side has followed the move before
+  task automatic check_follows(longint moved, longint requested, string what);
+    check(moved == clk_rise(requested, 3) || moved == clk_rise(requested, 4), $sformatf(
+          "clk side %s at %0t, phy_rx_rst_n changed at %0t", what, moved, requested));
+  endtask
+
+  // Waits at most 16 cycles for the clk side to be in or out of reset
+  task automatic wait_rx(bit up, string when);
+    for (int n = 0; n < 16 && rx_rst_n !== up; n++) @(negedge clk);
+    check(rx_rst_n === up, $sformatf("clk side still %s %s", up ? "in reset" : "out of reset", when
+          ));
   endtask
 
   // Transmit status inputs change at random, each value kept by cycle
@@ -598,25 +618,45 @@ module tb_lane_regs;
   endtask
 
   // Outcome of a read of the receive half that was sent: the answer given
-  // after its first access cycle with its select, or a time-out
+  // after its first access cycle with its select, or a time-out. When the
+  // clk side enters reset while the read waits, the read ends with pslverr
+  // in the next cycle, unless its answer had arrived and it completes at
+  // that edge.
   task automatic check_phy_answer(logic [11:0] addr, logic [31:0] rdata, bit error, int waits,
                                   longint first_at);
     logic [RD_SEL_W-1:0] select;
     int found;
+    int early;
     answer_t answer;
+    longint ready_at;
     select = phy_select(addr);
-    found  = 0;
+    found = 0;
+    early = 0;
+    ready_at = first_at + longint'(waits) * CYCLE - HALF;
     foreach (answers[i]) begin
       if (answers[i].at > first_at && !answers[i].stale) begin
         found++;
         answer = answers[i];
+        if (answers[i].at + 4 * CYCLE <= rx_fell) early++;
       end
     end
-    if (found == 0 && rx_fell > first_at) begin
-      check(error && rdata == 0, $sformatf("read of 0x%03x cut by a reset: pslverr %b", addr, error
+    if (rx_fell > first_at && rx_fell <= ready_at && error) begin
+      check(rdata == 0 && ready_at == rx_fell + CYCLE, $sformatf(
+            "read of 0x%03x cut by a reset at %0t: pready at %0t, data 0x%08x",
+            addr,
+            rx_fell,
+            ready_at,
+            rdata
+            ));
+      check(early == 0, $sformatf("read of 0x%03x answered before a reset ended with pslverr", addr
             ));
       reset_cut_reads++;
       return;
+    end
+    if (rx_fell > first_at && rx_fell <= ready_at) begin
+      check(ready_at == rx_fell && found == 1 && answer.at < rx_fell, $sformatf(
+            "read of 0x%03x completed at %0t across a reset at %0t", addr, ready_at, rx_fell));
+      reset_answered_reads++;
     end
     if (found == 0) begin
       check(error && waits == RD_TIMEOUT, $sformatf(
@@ -661,8 +701,8 @@ module tb_lane_regs;
     int waits;
     longint first_at;
     bit aborted;
+    logic rx_up;
     bit rx_down;
-    bit rx_up;
     bit sure_blocked;
     bit sure_free;
     logic irq_first;
@@ -673,18 +713,18 @@ module tb_lane_regs;
     fork
       apb(write, addr, data, strb, rdata, error, waits, first_at, aborted);
       begin
-        // irq in the first access cycle, for the CAUSE read
+        // irq and the receive half's clk-side reset in the first access cycle
         @(negedge clk);
         @(negedge clk);
         irq_first = irq;
+        rx_up = rx_rst_n;
       end
     join
     if (aborted) return;
 
-    // The receive half's reset as the register side sees it in the first
-    // access cycle: for certain after three cycles, never once it ended
-    rx_down = rx_fell + 3 * CYCLE <= first_at && (rx_rose < rx_fell || rx_rose > first_at);
-    rx_up = rx_rose <= first_at - HALF && (rx_fell < rx_rose || rx_fell > first_at);
+    // The clk side enters and leaves reset at rising edges of clk, so its
+    // state in the first access cycle is what the register side decides on
+    rx_down = !rx_up;
     sure_blocked = blocked && (blocked_answer_at == 0 || first_at + HALF < blocked_answer_at);
     sure_free = !blocked || (blocked_answer_at != 0 && first_at > blocked_answer_at + 4 * CYCLE);
     access_waits[waits]++;
@@ -706,16 +746,15 @@ module tb_lane_regs;
           logic [31:0] mask;
           mask = 32'h0000_0018;
           expected[4:3] = tx_status_at[cycle_slot(first_at)];
-          if (rx_down || rx_up) begin
-            mask[0] = 1;
-            expected[0] = rx_down;
+          mask[0] = 1;
+          expected[0] = rx_down;
+          if (rx_down) begin
+            mask[2:1] = 2'b11;
+            expected[2:1] = 2'b00;
           end
           if (rx_up && aligned_changed + 4 * CYCLE <= first_at) begin
             mask[1] = 1;
             expected[1] = rxs_aligned;
-          end else if (!rx_rst_n && rx_fell < first_at) begin
-            mask[1] = 1;
-            expected[1] = 0;
           end
           if (rx_up && framing_changed + 4 * CYCLE <= first_at) begin
             mask[2] = 1;
@@ -745,11 +784,13 @@ module tb_lane_regs;
             while (cause_events[i].size() > 0 &&
                    cause_events[i][0] + 2 * CAUSE_LATENCY < cause_cleared[i])
             void'(cause_events[i].pop_front());
+            // An event between the clk side's entry into reset and the PHY
+            // side's is lost with the request that carried it
             for (int k = 0; k < cause_events[i].size(); k++) begin
               longint at;
               at = cause_events[i][k];
-              if (at > cause_cleared[i] && at + CAUSE_LATENCY <= first_at &&
-                  at > rx_fell && rx_rst_n)
+              if (at > cause_cleared[i] && at + CAUSE_LATENCY <= first_at && rx_up &&
+                  at > rx_rose && (rx_fell < rx_rose || rx_fell > first_at))
                 late = 1;
               if (at + CAUSE_LATENCY > cause_cleared[i]) recent = 1;
             end
@@ -1106,7 +1147,7 @@ module tb_lane_regs;
     blocked = 0;
     @(negedge clk);
     phy_rx_rst_n = 1'b1;
-    idle(4);
+    wait_rx(1'b1, "after a stale answer");
     read_reg(12'(A_LANE_STATE + 4 * rnd(4)));
     check_settled("after a stale answer");
   endtask
@@ -1123,25 +1164,64 @@ module tb_lane_regs;
     read_reg(A_CAUSE);
   endtask
 
-  // The receive half reset in the middle of a read: the read fails, its
-  // answer never completes anything, and a read in the first cycle after
-  // the reset ends is answered as usual
+  // The receive half reset in the middle of a read. Held back, or given a
+  // cycle after phy_rx_rst_n falls, the answer comes too late and the read
+  // fails; given in the same cycle, it reaches the register side before the
+  // clk side enters reset and completes the read. A read in the first cycle
+  // after the release still fails, and the next one, in the first cycle
+  // after the clk side leaves reset, is answered as usual.
+  int rx_reset_rounds = 0;
+
   task automatic rx_reset_case();
-    int records_before;
+    int answer_timing;
+    longint requested;
+    longint released;
+    int answers_before;
+    int cut_before;
+    int answered_before;
+
+    answer_timing = rx_reset_rounds % 3;
+    rx_reset_rounds++;
     hold_answers = 1;
+    answer_delay_max = 0;
     read_background(rnd(2) ? 12'(A_LANE_STATE + 4 * rnd(4)) : 12'(A_BEATS + 8 * rnd(COUNTERS)));
-    @(reg_rd_req);
-    repeat (2 + rnd(10)) @(negedge clk);
-    #(1 + rnd(2 * HALF - 2)) phy_rx_rst_n = 1'b0;
-    begin
-      longint asserted;
-      asserted = $time;
-      wait_read();
-      check($time - asserted <= 5 * CYCLE, $sformatf(
-            "read ended %0t after the reset", $time - asserted));
-    end
+    for (int n = 0; n < 16 && !rd_pending; n++) @(negedge clk);
+    check(rd_pending, "read request did not reach the receive half");
+    repeat (rnd(8)) @(negedge clk);
+    answers_before = answers_given;
+    cut_before = reset_cut_reads;
+    answered_before = reset_answered_reads;
+    case (answer_timing)
+      0: begin
+        #(1 + rnd(2 * HALF - 2)) phy_rx_rst_n = 1'b0;
+        requested = $time;
+      end
+      1: begin
+        // An answer given at a rising edge of clk is sampled at the next
+        // one, so the reset then falls just after that edge to stay in the
+        // answer's cycle
+        hold_answers = 0;
+        for (int n = 0; n < 40 && answers_given == answers_before; n++) @(answers_given or clk);
+        if (($time - HALF) % CYCLE == 0) #1;
+        phy_rx_rst_n = 1'b0;
+        requested = $time;
+      end
+      default: begin
+        #(1 + rnd(2 * HALF - 2)) phy_rx_rst_n = 1'b0;
+        requested = $time;
+        #(CYCLE) hold_answers = 0;
+      end
+    endcase
+    wait_read();
+    if (answer_timing == 1)
+      check(reset_cut_reads > cut_before || reset_answered_reads > answered_before,
+            "read answered as the receive half entered reset not ended by either");
+    else check(reset_cut_reads > cut_before, "read under a receive reset not cut by it");
+    wait_rx(1'b0, "after a reset during a read");
+    check_follows(rx_fell, requested, "entered reset");
     blocked = 0;
     hold_answers = 0;
+    answer_delay_max = 12;
 
     // In reset: STATUS, reads of the receive half, and a configuration
     // write that must go across once the reset ends
@@ -1152,22 +1232,34 @@ module tb_lane_regs;
     if (rnd(2)) write_reg(A_CTRL, {29'd0, 2'b11, 1'(m_tx_active)}, 4'h1);
     idle(rnd(10));
 
-    // Release in the middle of a cycle; rx_rst_n rises two edges later, and
-    // the read's first access cycle is the first one after it
+    // Release inside the first access cycle of a read
     check_records();
-    records_before = records.size();
-    @(negedge clk);
-    phy_rx_rst_n = 1'b1;
     fork
-      access (1'b0, 12'(A_LANE_STATE + 4 * rnd(4)), 32'd0, 4'h0);
+      read_reg(12'(A_LANE_STATE + 4 * rnd(4)));
       begin
+        longint setup_at;
         @(negedge clk);
-        check(!rx_rst_n, "receive reset ended early");
-        @(negedge clk);
-        if (rx_rst_n && $time - rx_rose < CYCLE) first_cycle_reads++;
-        else fail("read did not start in the first cycle after the receive reset");
+        setup_at = $time;
+        #(HALF + 1 + rnd(CYCLE - 2)) phy_rx_rst_n = 1'b1;
+        released = $time;
+        #(setup_at + 2 * CYCLE - $time);
+        check(pready && pslverr && prdata == 0,
+              "read in the first cycle after the release did not end with pslverr");
+        release_reads++;
       end
     join
+
+    // The next read's first access cycle follows the third edge
+    fork
+      read_reg(12'(A_LANE_STATE + 4 * rnd(4)));
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        if (rx_rst_n && $time - rx_rose == HALF) first_cycle_reads++;
+      end
+    join
+    wait_rx(1'b1, "after the release");
+    check_follows(rx_rose, released, "left reset");
     check_settled("after a receive reset");
     check(records.size() > 0, "configuration not sent again after the receive reset");
   endtask
@@ -1175,6 +1267,7 @@ module tb_lane_regs;
   // rst_n in the middle of traffic: pready stays low, every register is back
   // to its reset value, and an access in the first cycle after it is taken
   task automatic full_reset_case();
+    longint released;
     fork
       begin
         if (rnd(2)) begin
@@ -1200,6 +1293,7 @@ module tb_lane_regs;
     // cycle, so the access phase is the first cycle out of reset
     @(negedge clk);
     rst_n = 1'b1;
+    released = $time;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1212,6 +1306,8 @@ module tb_lane_regs;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+    check(rx_rst_n && rx_rose == clk_rise(released, 3), $sformatf(
+          "clk side left reset at %0t, rst_n rose at %0t", rx_rose, released));
     check_reset_values();
     check_settled("after reset");
   endtask
@@ -1234,6 +1330,8 @@ module tb_lane_regs;
     late_answers = 0;
     reset_reads = 0;
     reset_cut_reads = 0;
+    reset_answered_reads = 0;
+    release_reads = 0;
     stale_tags = 0;
     first_cycle_reads = 0;
     first_cycle_accesses = 0;
@@ -1296,6 +1394,9 @@ module tb_lane_regs;
     $display(
         "tb_lane_regs: %0d time-outs, %0d reads blocked, %0d late answers, %0d reads in reset, %0d cut by it",
         time_outs, blocked_reads, late_answers, reset_reads, reset_cut_reads);
+    $display("tb_lane_regs: %0d reads completed as the receive half entered reset",
+             reset_answered_reads);
+    $display("tb_lane_regs: %0d reads in the first cycle after phy_rx_rst_n rose", release_reads);
     $display("tb_lane_regs: %0d reads and %0d accesses in the first cycle after a reset",
              first_cycle_reads, first_cycle_accesses);
     $display("tb_lane_regs: %0d answers with a stale tag refused", stale_tags);
@@ -1307,7 +1408,8 @@ module tb_lane_regs;
     check(time_outs >= 2 && blocked_reads > 0 && late_answers >= 2 && stale_tags > 0,
           "time-out cases not reached");
     check(
-        reset_reads > 0 && reset_cut_reads > 0 && first_cycle_reads > 0 && first_cycle_accesses > 0,
+        reset_reads > 0 && reset_cut_reads > 0 && reset_answered_reads > 0 && release_reads > 0 &&
+            first_cycle_reads > 0 && first_cycle_accesses > 0,
         "reset cases not reached");
     check(repair_taken > 0 && repair_rejected > 0 && records_checked > 0, "configuration cases");
     check(cause_ones > 0 && cause_zeros > 0 && irq_seen > 0, "cause cases not reached");
