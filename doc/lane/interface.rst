@@ -455,7 +455,8 @@ half sees a flop of it change between two edges of its clock:
   STATUS.FRAMING_UP are low and STATUS.RX_RESET is high;
 * the PHY side enters reset 2 or 3 ``phy_rx_clk`` cycles later, and only
   while ``phy_rx_clk`` runs. Every lane unlocks, T is cleared, the PHY side's
-  counters clear and the FIFO's write side empties;
+  counters clear and the FIFO's write side empties. An event of the PHY side
+  in the cycles between the two entries sets no sticky cause;
 * the transmit half and the registers keep running. A read of the PHY side
   ends with ``pslverr`` while STATUS.RX_RESET is high;
 * the ``clk`` side leaves reset at the third or fourth rising edge of ``clk``
