@@ -59,26 +59,49 @@ module acf_lane_rx_stat_chk #(
   input logic [PHYS_LANES*LANE_CNT_W-1:0] rxs_bad_marker_cnt;
   input logic [PHYS_LANES*LANE_CNT_W-1:0] rxs_loss_cnt;
 
+  // The register side enters reset up to three of our cycles before we do,
+  // and its requests, data and acknowledges return to zero meanwhile. Every
+  // check that involves them is therefore judged PEER_LAG cycles late and
+  // dropped when our own reset came in between.
+  localparam integer PEER_LAG = 4;
+
+  logic [PEER_LAG:0] up_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) up_cycles <= '0;
+    else up_cycles <= {up_cycles[PEER_LAG-1:0], 1'b1};
+  end
+
+  logic judged;
+
+  assign judged = &up_cycles;
+
   // Requests from the registers hold their data while outstanding
   a_cfg_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      reg_cfg_req != rxs_cfg_ack
-  ) |-> $stable(
-      reg_cfg_data
+  assert property (@(posedge clk) disable iff (!rst_n) judged && $past(
+      reg_cfg_req != rxs_cfg_ack, PEER_LAG + 1
+  ) |-> $past(
+      reg_cfg_data, PEER_LAG
+  ) == $past(
+      reg_cfg_data, PEER_LAG + 1
   ));
 
   a_rd_tag_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      reg_rd_req != rxs_rd_ack
-  ) |-> $stable(
-      reg_rd_tag
+  assert property (@(posedge clk) disable iff (!rst_n) judged && $past(
+      reg_rd_req != rxs_rd_ack, PEER_LAG + 1
+  ) |-> $past(
+      reg_rd_tag, PEER_LAG
+  ) == $past(
+      reg_rd_tag, PEER_LAG + 1
   ));
 
   // Configuration
   a_cfg_ack_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      rxs_cfg_ack
-  ) |-> rxs_cfg_ack == reg_cfg_req);
+  assert property (@(posedge clk) disable iff (!rst_n) judged && $past(
+      rxs_cfg_ack != $past(rxs_cfg_ack), PEER_LAG
+  ) |-> $past(
+      rxs_cfg_ack == reg_cfg_req, PEER_LAG
+  ));
 
   a_cfg_only_on_record :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -98,9 +121,11 @@ module acf_lane_rx_stat_chk #(
 
   // Answers: the tag of the request they answer, held until the next one
   a_answer_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      rxs_rd_ack
-  ) |-> rxs_rd_ack == reg_rd_req && rxs_rd_tag == reg_rd_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) judged && $past(
+      rxs_rd_ack != $past(rxs_rd_ack), PEER_LAG
+  ) |-> $past(
+      rxs_rd_ack == reg_rd_req && rxs_rd_tag == reg_rd_tag, PEER_LAG
+  ));
 
   a_answer_held :
   assert property (@(posedge clk) disable iff (!rst_n) !$changed(
@@ -121,9 +146,9 @@ module acf_lane_rx_stat_chk #(
   )) == '0);
 
   a_cause_ack_returns_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ((reg_cause_ack ^ $past(
-      reg_cause_ack
-  )) & (reg_cause_ack ^ rxs_cause_req)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) judged |-> $past(
+      ((reg_cause_ack ^ $past(reg_cause_ack)) & (reg_cause_ack ^ rxs_cause_req)) == '0, PEER_LAG
+  ));
 
   a_cause_event_pending :
   assert property (@(posedge clk) disable iff (!rst_n) ($past(
