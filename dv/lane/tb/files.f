@@ -7,4 +7,6 @@
 ../checkers/acf_lane_deskew_chk.sv
 ../checkers/acf_lane_remap_chk.sv
 ../checkers/acf_lane_cdc_fifo_chk.sv
+../checkers/acf_lane_rx_reset_chk.sv
 -F tb.f
+../checkers/acf_lane_edge_chk.sv

@@ -188,6 +188,7 @@ module tb_lane;
     if (!known) acf_lane_tests_house_pkg::run_house_test(name, env, known);
     if (!known) acf_lane_tests_fault_pkg::run_fault_test(name, env, known);
     if (!known) acf_lane_tests_clock_pkg::run_clock_test(name, env, known);
+    if (!known) acf_lane_tests_reset_pkg::run_reset_test(name, env, known);
     if (!known) acf_lane_log::error($sformatf("unknown test %s", name));
     report();
     $finish;
