@@ -199,11 +199,14 @@ def main():
             sys.exit(f"{table} exists; the table is drawn once, use --add for more rows")
         with table.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
+    # A line counts as taken by its number when drawn and by its text, since
+    # lines move as the RTL changes
     taken = {(row["file"], int(row["line"])) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
 
     found = {}
     for relative, number, text, kind, operators in candidates(pathlib.Path(args.root).resolve(), args.under):
-        if (relative, number) not in taken:
+        if (relative, number) not in taken and (relative, text.strip()) not in taken_text:
             found[f"{relative}:{number}"] = (relative, number, text, kind, operators)
 
     tests = read_tests(pathlib.Path(args.tests))
