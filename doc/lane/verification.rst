@@ -8,6 +8,15 @@ back to back, whose reference model and tests were written from the
 specification alone, by people who did not read the RTL. Every test is a
 line of the regression list and runs with ``make test-NAME``. Bound checkers
 with concurrent assertions watch every unit in every test that holds it.
+In every top-level test ``acf_lane_edge_chk`` also records each rising edge
+of both clocks and fails any change, outside a reset of ``rst_n``, of a
+``clk``-side output, of the register side's answer, done, fail, cause event,
+reset status and configuration idle, or of the FIFO storage's write port,
+that falls at a time with no edge of its clock. The register unit's checker
+makes the same check in its unit tests. Against the design before the
+receive reset controller, whose receive reset cleared ``clk``-side flops
+between edges, the check failed in ``lane_reset_phase`` with 155 such
+changes.
 
 Reference model and testbench
 -----------------------------
@@ -48,40 +57,46 @@ threshold writes in force 20 cycles after the write.
 Unit tests
 ----------
 
-====================== ==================================================================
-Tests                  What they check
-====================== ==================================================================
-``lane_tx``,           every word of ``phy_tx_data`` against an independent model of the
-``lane_tx_2``,         line format, over random traffic, mode and repair changes (two
-``lane_tx_full_period`` before one marker, a change taken back in the sample cycle) and
-                       resets in traffic; throughput of AM_PERIOD - 4 beats a period and
-                       the latency of 2 cycles; nothing pending right after reset
-``lane_regs``,         APB with wait states and random PSTRB against a behavioral receive
-``lane_regs_2``,       half in a second clock: configuration records, tagged reads with
+========================= ==================================================================
+Tests                     What they check
+========================= ==================================================================
+``lane_tx``,              every word of ``phy_tx_data`` against an independent model of the
+``lane_tx_2``,            line format, over random traffic, mode and repair changes (two
+``lane_tx_full_period``   before one marker, a change taken back in the sample cycle) and
+                          resets in traffic; throughput of AM_PERIOD - 4 beats a period and
+                          the latency of 2 cycles; nothing pending right after reset
+``lane_regs``,            APB with wait states and random PSTRB against a behavioral receive
+``lane_regs_2``,          half in a second clock: configuration records, tagged reads with
 ``lane_regs_full_period`` random answer delays, a stopped answer, the time-out, the late
-                       answer and reads of other lanes, a reset of the receive half in the
-                       middle of a read and a read in the first cycle after it, causes
-                       with merged events, irq
-``lane_align_s1`` to   one lane against an independent stream generator: lock at every
-``lane_align_long``    bit offset, the sync word in the data without a valid label, a
-                       false sighting before a true one, lock time after a restart at a
-                       random phase, marker pulses and the delay line contract, loss after
-                       LOSS_MARKERS bad markers and at once on another label,
-                       SYNC_TOLERANCE, the PRBS count against the injected errors, PHY
-                       flags on single words at every bit offset
-``lane_deskew`` to     T from the framing lane only, a slipped lane named as failed
-``lane_deskew_default`` locking first at six restart phases, every restart cause, relock
-                       placed against the same T, two lanes with the framing label
-``lane_remap`` to      framing decode at 0 to 3 bit errors, every framing rule, the stop
-``lane_remap_3``       and its end at gaps of 1 to 9 beats, framing noise, breaks from
-                       restart, lost source, overflow and reset, conflicts, the erasure
-                       mask, a full FIFO
-``lane_fifo_*``        two clocks at equal frequencies with random phase and at +1,000
-                       and -1,000 ppm over 10^6 beats at the default period (never full,
-                       by assertion), an overflow at +100,000 ppm, each reset alone in
-                       traffic
-``lane_rx_stat*``      configuration, tagged answers, counters and cause senders
-====================== ==================================================================
+                          answer and reads of other lanes, a reset of the receive half in the
+                          middle of a read and a read in the first cycle after it, causes
+                          with merged events, irq
+``lane_align_s1`` to      one lane against an independent stream generator: lock at every
+``lane_align_long``       bit offset, the sync word in the data without a valid label, a
+                          false sighting before a true one, lock time after a restart at a
+                          random phase, marker pulses and the delay line contract, loss after
+                          LOSS_MARKERS bad markers and at once on another label,
+                          SYNC_TOLERANCE, the PRBS count against the injected errors, PHY
+                          flags on single words at every bit offset
+``lane_deskew`` to        T from the framing lane only, a slipped lane named as failed
+``lane_deskew_default``   locking first at six restart phases, every restart cause, relock
+                          placed against the same T, two lanes with the framing label
+``lane_remap`` to         framing decode at 0 to 3 bit errors, every framing rule, the stop
+``lane_remap_3``          and its end at gaps of 1 to 9 beats, framing noise, breaks from
+                          restart, lost source, overflow and reset, conflicts, the erasure
+                          mask, a full FIFO
+``lane_fifo_*``           two clocks at equal frequencies with random phase and at +1,000
+                          and -1,000 ppm over 10^6 beats at the default period (never full,
+                          by assertion), an overflow at +100,000 ppm, resets of each kind in
+                          traffic through the real reset controller, at random points of the
+                          ``clk`` period, with the entry and exit edges of each side checked
+``lane_rx_reset*``        the receive reset controller against a model of the Resets
+                          section: pulses of 1 to 60 cycles, requests while the last reset
+                          is still leaving, +-1,000 ppm, ``phy_rx_clk`` at 0.23 and 3.7
+                          times the ``clk`` period and stopped, each side's reset moving
+                          only at its own clock's edges, and the checker's covers hit
+``lane_rx_stat*``         configuration, tagged answers, counters and cause senders
+========================= ==================================================================
 
 Top-level tests
 ---------------
@@ -140,6 +155,11 @@ Test                             What it checks
 ``lane_clock_far_restart``       markers
 ``lane_clock_stopped_read``      the PHY clock stopped after a read's request, the time-out,
                                  blocked reads and the late answer
+``lane_reset_phase``,            40 receive resets a run at random points of the ``clk``
+``lane_reset_phase_2``           period, with reads in flight, causes crossing and second
+                                 pulses while the first is still leaving: the scoreboard,
+                                 delivery from a DATA_SOC, the read outcomes, no cause without
+                                 an event, realignment within four periods
 ``lane_system``                  the codec's encoder, the lane block with three dead lanes
                                  (two repaired, one erased) and random bit errors, the codec's
                                  decoder, at RS(544,514)
@@ -173,8 +193,9 @@ FIFO peak occupancy over 10^6 beats       7 of 16 at +1,000 ppm, 4 at  ``test-la
                                           -1,000 ppm                   ``test-lane_fifo_slow``
 Codec behind the block, three dead lanes  2,000 of 2,000 words         ``test-lane_system``
                                           corrected, none flagged
-2-beat code across 48 breaks              11,508 words marked good, all ``test-lane_system_breaks``
-                                          equal; 264 flagged or cut
+2-beat code across 48 breaks              11,508 words marked good,    ``test-lane_system_breaks``
+                                          all equal; 264 flagged or
+                                          cut
 ========================================= ============================ ===============================
 
 Mutants
