@@ -53,6 +53,14 @@ package acf_lane_tb_pkg;
   // new mask
   localparam int ERASE_SETTLE = 40;
 
+  // Receive reset of the clk side, in rising clk edges: it enters at the
+  // third or fourth edge after phy_rx_rst_n falls and leaves at the third or
+  // fourth after it rises, or later. A low level held across three edges is
+  // surely seen.
+  localparam int RX_RESET_ENTRY = 4;
+  localparam int RX_RESET_EXIT = 3;
+  localparam int RX_RESET_SEEN = 3;
+
   localparam int END_A = 0;
   localparam int END_B = 1;
 
@@ -531,6 +539,7 @@ package acf_lane_tb_pkg;
   //   reset_block(e, cycles)            rst_n of end e low for cycles of its clk
   //   reset_phy_rx(e, cycles)           phy_rx_rst_n of end e low for cycles of
   //                                     its phy_rx_clk
+  //   reset_phy_rx_by_clk(e, cycles)    the same for cycles of its clk
   //   reset_both(cycles)                rst_n of both ends together
   //   apb_access(e, write, addr, wdata, strb, rdata, slverr, idle)
   //                                     one access, nothing checked
@@ -577,7 +586,8 @@ package acf_lane_tb_pkg;
 
     longint cycle[2];
     bit rst_seen[2];
-    bit phy_rst_seen[2];
+    int phy_low_edges[2];
+    int phy_high_edges[2];
     longint accepted_total[2];
     tx_beat_t accepted[2][$];
     longint tx_latency_min[2];
@@ -610,7 +620,8 @@ package acf_lane_tb_pkg;
         vif[e].name = (e == END_A) ? "A" : "B";
         cycle[e] = -1;
         rst_seen[e] = 0;
-        phy_rst_seen[e] = 0;
+        phy_low_edges[e] = 0;
+        phy_high_edges[e] = 0;
         accepted_total[e] = 0;
         tx_latency_min[e] = 1000;
         tx_latency_max[e] = -1;
@@ -784,10 +795,28 @@ package acf_lane_tb_pkg;
                             $sformatf("%s: a port takes transfers while rst_n is low", end_name(e)
                             ));
       end
-      if (rst_seen[e] && phy_rst_seen[e] && v.phy_rx_rst_n === 1'b0)
+
+      // Receive reset alone. Beats written before it may leave up to the
+      // fourth edge after phy_rx_rst_n falls. From then to the third edge
+      // after it rises the clk side is surely in reset, so nothing leaves.
+      if (!rst || !rst_seen[e]) begin
+        phy_low_edges[e]  = 0;
+        phy_high_edges[e] = 0;
+      end else if (v.phy_rx_rst_n === 1'b0) begin
+        if (phy_high_edges[e] > 0) phy_low_edges[e] = 0;
+        phy_low_edges[e]++;
+        phy_high_edges[e] = 0;
+      end else if (phy_low_edges[e] > 0) phy_high_edges[e]++;
+      if (phy_low_edges[e] >= RX_RESET_SEEN && phy_high_edges[e] <= RX_RESET_EXIT &&
+          phy_low_edges[e] + phy_high_edges[e] > RX_RESET_ENTRY)
         acf_lane_log::check(v.rx_out_valid !== 1'b1, $sformatf(
-                            "%s: rx_out_valid high while phy_rx_rst_n is low", end_name(e)));
-      phy_rst_seen[e] = (v.phy_rx_rst_n === 1'b0);
+                            "%s: rx_out_valid high %0d edges after phy_rx_rst_n fell, %0d after it rose",
+                            end_name(
+                                e
+                            ),
+                            phy_low_edges[e] + phy_high_edges[e],
+                            phy_high_edges[e]
+                            ));
       rst_seen[e] = rst;
     endfunction
 
@@ -894,6 +923,18 @@ package acf_lane_tb_pkg;
       repeat (cycles) @(negedge vif[e].phy_rx_clk);
       @(posedge vif[e].phy_rx_clk);
       #(vif[e].clk_period / 100.0);
+      vif[e].phy_rx_rst_n = 1;
+      model[1-e].add_event(cycle[1-e], EV_RESET_END);
+    endtask
+
+    // The same, timed by end e's own clk, for a phy_rx_clk that is stopped
+    task reset_phy_rx_by_clk(int e, int cycles = 8);
+      @(negedge vif[e].clk);
+      #(vif[e].clk_period / 4.0);
+      vif[e].phy_rx_rst_n = 0;
+      model[1-e].add_event(cycle[1-e], EV_RESET_BEGIN, 0);
+      repeat (cycles) @(negedge vif[e].clk);
+      #(vif[e].clk_period / 4.0);
       vif[e].phy_rx_rst_n = 1;
       model[1-e].add_event(cycle[1-e], EV_RESET_END);
     endtask

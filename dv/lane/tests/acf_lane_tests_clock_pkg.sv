@@ -235,13 +235,17 @@ package acf_lane_tests_clock_pkg;
       super.new(env, "lane_clock_phy_reset");
     endfunction
 
-    // Reads during the reset end with pslverr after one wait state
+    // Reads during the reset end with pslverr after one wait state. The
+    // first access phase starts at the fourth edge after the fall, when the
+    // clk side is in reset.
     task reads_in_reset(int e, output int reads);
       bit [31:0] rdata, status;
       bit slverr;
       bit [11:0] phy_regs[5];
       phy_regs = '{REG_LANE_STATE, REG_BEATS, REG_LANE_LOSSES, REG_ERASED, REG_OVERFLOWS};
       reads = 0;
+      if (env.vif[e].phy_rx_rst_n !== 1'b0) @(negedge env.vif[e].phy_rx_rst_n);
+      env.wait_cycles(e, RX_RESET_ENTRY - 1);
       while (env.vif[e].phy_rx_rst_n === 1'b0) begin
         env.apb_access(e, 0, REG_STATUS, '0, '0, status, slverr, 0);
         if (env.vif[e].phy_rx_rst_n !== 1'b0) break;
@@ -271,10 +275,7 @@ package acf_lane_tests_clock_pkg;
       bit [31:0] value;
       fork
         env.reset_phy_rx(END_B, length);
-        begin
-          env.wait_cycles(END_B, 2);
-          reads_in_reset(END_B, reads);
-        end
+        reads_in_reset(END_B, reads);
       join
       check(reads > 0, $sformatf("%s: no read completed while in reset", what));
       start_beats = env.rx_beats[END_B];
@@ -528,6 +529,11 @@ package acf_lane_tests_clock_pkg;
   // A stopped PHY clock around a read, then a receive reset around a read
   //--------------------------------------------------------------------
   class test_stopped_read extends acf_lane_clock_test;
+    // The clk side follows the PHY side's entry into reset through a
+    // synchronizer and then leaves at its next edge, about 8 cycles; we
+    // allow twice that, counted to the end of the STATUS read that sees it
+    localparam int RX_RESET_RESUMED = 16;
+
     function new(acf_lane_env env);
       super.new(env, "lane_clock_stopped_read");
     endfunction
@@ -544,8 +550,9 @@ package acf_lane_tests_clock_pkg;
       waits = env.apb[END_A].last_waits;
     endtask
 
-    // First access cycle of a read in the first clk cycle after t
-    task read_at_once(bit [11:0] addr, output bit [31:0] value, output bit slverr);
+    // A read whose setup phase is the current clk cycle
+    task read_at_once(bit [11:0] addr, output bit [31:0] value, output bit slverr,
+                      output int waits);
       virtual acf_lane_if v;
       v = env.vif[END_A];
       while (env.apb[END_A].busy) #(v.clk_period / 50.0);
@@ -559,7 +566,12 @@ package acf_lane_tests_clock_pkg;
       @(posedge v.clk);
       @(negedge v.clk);
       v.penable = 1;
-      do @(posedge v.clk); while (v.pready !== 1'b1);
+      waits = 0;
+      forever begin
+        @(posedge v.clk);
+        if (v.pready === 1'b1 || waits > 200) break;
+        waits++;
+      end
       value  = v.prdata;
       slverr = (v.pslverr === 1'b1);
       @(negedge v.clk);
@@ -571,7 +583,7 @@ package acf_lane_tests_clock_pkg;
       int stuck, other, waits, blocked_reads, good_reads;
       bit [31:0] value, status;
       bit slverr;
-      longint beats_before;
+      longint beats_before, fall, done;
 
       // A's phy_rx_clk within half a period of B's clk, for stop_clock
       env.set_rx_phase(END_A, env.vif[END_B].clk_period * real'(env.rng.range(5, 45)) / 100.0);
@@ -664,8 +676,7 @@ package acf_lane_tests_clock_pkg;
       fork
         begin
           env.apb_access(END_A, 0, REG_BEATS, '0, '0, value, slverr, 0);
-          check(slverr && value == 0, $sformatf(
-                "read cut by the receive reset: pslverr %b, data 0x%08h", slverr, value));
+          done = env.cycle[END_A];
         end
         begin
           do
@@ -674,16 +685,40 @@ package acf_lane_tests_clock_pkg;
           env.wait_cycles(END_A, 2);
           env.reset_phy_rx(END_A, 12);
         end
+        begin
+          @(negedge env.vif[END_A].phy_rx_rst_n);
+          fall = env.cycle[END_A];
+        end
       join
+
+      // Cut in the cycle after the clk side enters reset, at the third or
+      // fourth edge after the fall, unless its answer came before
+      $display("%s: read under way at the reset: pslverr %b, data 0x%08h, cycle %0d after the fall",
+               name, slverr, value, done - fall);
+      if (slverr)
+        check(value == 0 && done - fall >= RX_RESET_ENTRY && done - fall <= RX_RESET_ENTRY + 1,
+              $sformatf(
+              "read cut by the receive reset: data 0x%08h, ended %0d cycles after the fall",
+              value,
+              done - fall
+              ));
+      else
+        check(value >= beats_before[31:0], $sformatf(
+              "read answered before the receive reset returned %0d, before it BEATS was %0d",
+              value,
+              beats_before
+              ));
+
+      // Still in reset in the first cycle after the rise
       if (env.vif[END_A].phy_rx_rst_n !== 1'b1) @(posedge env.vif[END_A].phy_rx_rst_n);
-      read_at_once(REG_BEATS, value, slverr);
+      read_at_once(REG_BEATS, value, slverr, waits);
       $display("%s: read in the first cycle after the reset: pslverr %b, data 0x%08h", name,
                slverr, value);
-      check(slverr ? value == 0 : value == 0, $sformatf(
-            "read after the reset returned 0x%08h (pslverr %b), before it BEATS was %0d",
-            value,
+      check(slverr && value == 0 && waits == 1, $sformatf(
+            "read in the first cycle after the reset: pslverr %b, data 0x%08h, %0d wait states",
             slverr,
-            beats_before
+            value,
+            waits
             ));
       env.wait_aligned(END_A);
       read_state(other, value, slverr, waits);
@@ -695,6 +730,41 @@ package acf_lane_tests_clock_pkg;
                 other
             )
             ));
+
+      // Receive reset with the PHY clock stopped. The clk side enters
+      // reset but cannot leave it before it has seen the PHY side follow,
+      // so RX_RESET stays high until the clock runs again.
+      fork
+        env.stop_clock(END_B, 200 * env.vif[END_A].clk_period);
+        begin
+          wait (env.clock_stopped[END_B]);
+          env.wait_cycles(END_A, 8);
+          env.reset_phy_rx_by_clk(END_A, 12);
+          env.wait_cycles(END_A, 16);
+          env.apb_read(END_A, REG_STATUS, status);
+          check((status & STATUS_RX_RESET) != 0, $sformatf(
+                "STATUS 0x%02h after a receive reset with the PHY clock stopped", status));
+          env.apb_access(END_A, 0, REG_BEATS, '0, '0, value, slverr, 0);
+          check(slverr && value == 0 && env.apb[END_A].last_waits == 1, $sformatf(
+                "read after a receive reset with the PHY clock stopped: pslverr %b, data 0x%08h",
+                slverr,
+                value
+                ));
+          check(env.clock_stopped[END_B], "PHY clock ran again before the reads");
+        end
+      join
+      begin
+        longint resumed, left;
+        resumed = env.cycle[END_A];
+        do env.apb_read(END_A, REG_STATUS, status);
+        while ((status & STATUS_RX_RESET) != 0 && env.cycle[END_A] - resumed < 64);
+        left = env.cycle[END_A] - resumed;
+        $display("measure %s receive reset left %0d cycles after the PHY clock ran again", name,
+                 left);
+        check(left <= RX_RESET_RESUMED, $sformatf(
+              "receive reset left %0d cycles after the PHY clock ran again", left));
+      end
+      env.wait_aligned(END_A);
       traffic(2_000);
       env.finish();
       check(

@@ -1424,6 +1424,14 @@ package acf_lane_tests_house_pkg;
                watch[d].sent.size(), end_name(d));
     endfunction
 
+    // LANE_STATE fields of lane r of end e as the model sees it
+    function bit [31:0] lane_state_expected(int e, int r);
+      acf_lane_rx_model m;
+      m = env.model[1-e];
+      if (r >= PHYS_LANES || !m.lane_aligned(r)) return 0;
+      return LANE_STATE_LOCKED | LANE_STATE_ALIGNED | (32'(m.label[r]) << 8);
+    endfunction
+
     // phy_rx_rst_n of end e alone in mid-traffic. Kind 3 has a read under
     // way when the reset arrives; the first cycle after it carries a read
     // of BEATS (kinds 0 and 3), ID (1) or STATUS (2).
@@ -1452,24 +1460,49 @@ package acf_lane_tests_house_pkg;
         begin
           if (kind == 3) begin
             house_apb_t a;
-            access (e, 0, REG_LANE_STATE, 0, 0, a);
-            check(a.slverr && a.rdata == 0, $sformatf(
-                  "%s: read under way at a receive reset: pslverr %0b, 0x%08h",
-                  end_name(
-                      e
-                  ),
-                  a.slverr,
-                  a.rdata
-                  ));
+            bit [31:0] expected;
+            expected = lane_state_expected(e, env.regs[e].lane_sel);
+            fork
+              access (e, 0, REG_LANE_STATE, 0, 0, a);
+              begin
+                @(negedge v.phy_rx_rst_n);
+                fall = watch[e].cyc;
+              end
+            join
+
+            // Cut in the cycle after the clk side enters reset, unless its
+            // answer came before
+            $display("%s: %s read under way at a receive reset: pslverr %0b in cycle %0d after the fall",
+                     name, end_name(e), a.slverr, a.done - fall);
+            if (a.slverr)
+              check(a.rdata == 0 && a.done >= fall + RX_RESET_ENTRY &&
+                        a.done <= fall + RX_RESET_ENTRY + 1, $sformatf(
+                    "%s: read cut by a receive reset: pslverr %0d cycles after the fall, 0x%08h",
+                    end_name(
+                        e
+                    ),
+                    a.done - fall,
+                    a.rdata
+                    ));
+            else
+              check((a.rdata & 32'h3F03) == expected, $sformatf(
+                    "%s: read under way at a receive reset answered 0x%08h, expected 0x%08h",
+                    end_name(
+                        e
+                    ),
+                    a.rdata,
+                    expected
+                    ));
           end
           if (v.phy_rx_rst_n !== 1'b0) @(negedge v.phy_rx_rst_n);
-          fall = watch[e].cyc;
+          if (kind != 3) fall = watch[e].cyc;
 
-          // Reads inside the reset; each is judged only if the reset
-          // still holds when it ends
+          // Reads inside the reset, the first one's access phase from the
+          // fourth edge after the fall on. Each is judged only if the reset
+          // still holds when it ends.
           begin
             house_apb_t a;
-            env.wait_cycles(e, 3);
+            env.wait_cycles(e, RX_RESET_ENTRY - 1);
             access (e, 0, REG_STATUS, 0, 0, a);
             if (v.phy_rx_rst_n === 1'b0)
               check(a.rdata[0] == 1 && a.waits == 1 && !a.slverr, $sformatf(
@@ -1523,16 +1556,17 @@ package acf_lane_tests_house_pkg;
               slverr
               ));
       else if (kind == 2)
-        check(waits == 1 && !slverr, $sformatf(
-              "%s: STATUS read after a receive reset: %0d wait states, pslverr %0b",
+        check(waits == 1 && !slverr && rdata[0] == 1, $sformatf(
+              "%s: STATUS read after a receive reset: %0d wait states, pslverr %0b, 0x%02h",
               end_name(
                   e
               ),
               waits,
-              slverr
+              slverr,
+              rdata
               ));
       else
-        check(waits >= 1 && waits < 64 && rdata == 0, $sformatf(
+        check(waits == 1 && slverr && rdata == 0, $sformatf(
               "%s: BEATS read after a receive reset: %0d wait states, pslverr %0b, 0x%08h",
               end_name(
                   e
@@ -1542,17 +1576,19 @@ package acf_lane_tests_house_pkg;
               rdata
               ));
 
-      // RX_RESET low from the third cycle after the reset ends
+      // RX_RESET low once the clk side has left reset, at the third or
+      // fourth edge after the rise. The first read ends at the third, so
+      // the next access phase starts at the fifth.
       begin
         house_apb_t a;
-        access (e, 0, REG_STATUS, 0, 0, a);
-        check(a.setup + 1 - rise >= 3 && a.rdata[0] == 0, $sformatf(
-              "%s: STATUS 0x%02h %0d cycles after the receive reset",
+        access (e, 0, REG_STATUS, 0, 0, a, rise + RX_RESET_EXIT + 2);
+        check(a.rdata[0] == 0, $sformatf(
+              "%s: STATUS 0x%02h in cycle %0d after the receive reset",
               end_name(
                   e
               ),
               a.rdata,
-              a.setup + 1 - rise
+              a.setup - rise
               ));
         access (e, 0, REG_LANE_LOSSES, 0, 0, a);
         check(!a.slverr && a.rdata == 0, $sformatf(
@@ -1570,21 +1606,28 @@ package acf_lane_tests_house_pkg;
       env.wait_aligned(e);
       env.wait_cycles(e, 2 * AM_PERIOD);
       begin
-        int first;
+        int first, late;
         first = -1;
+        late  = 0;
         foreach (watch[e].rx[i]) begin
-          check(watch[e].rx[i].cycle <= fall || watch[e].rx[i].cycle > rise, $sformatf(
-                "%s: beat at rx_out in cycle %0d, inside the receive reset",
+          if (watch[e].rx[i].cycle > fall && watch[e].rx[i].cycle <= fall + RX_RESET_ENTRY) late++;
+          check(watch[e].rx[i].cycle <= fall + RX_RESET_ENTRY ||
+                    watch[e].rx[i].cycle > rise + RX_RESET_EXIT, $sformatf(
+                "%s: beat at rx_out in cycle %0d, inside the receive reset (cycles %0d to %0d)",
                 end_name(
                     e
                 ),
-                watch[e].rx[i].cycle
+                watch[e].rx[i].cycle,
+                fall,
+                rise
                 ));
           if (first < 0 && watch[e].rx[i].cycle > rise) first = i;
         end
         check(first >= 0 && watch[e].rx[first].soc, $sformatf(
               "%s: delivery after the receive reset did not resume at a codeword start", end_name(e)
               ));
+        $display("%s: %s receive reset kind %0d: %0d beats delivered after the fall", name,
+                 end_name(e), kind, late);
       end
     endtask
 
