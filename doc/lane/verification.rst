@@ -154,7 +154,8 @@ Test                             What it checks
 ``lane_clock_block_reset``,      ``rst_n`` of one end alone, and a far end that restarts its
 ``lane_clock_far_restart``       markers
 ``lane_clock_stopped_read``      the PHY clock stopped after a read's request, the time-out,
-                                 blocked reads and the late answer
+                                 blocked reads and the late answer; a receive reset while the
+                                 PHY clock is stopped, held until the clock runs
 ``lane_reset_phase``,            40 receive resets a run at random points of the ``clk``
 ``lane_reset_phase_2``           period, with reads in flight, causes crossing and second
                                  pulses while the first is still leaving: the scoreboard,
@@ -183,7 +184,7 @@ Receive latency, +1,000 and -1,000 ppm    10.99 to 14.03 and 10.01 to  ``test-la
                                           11.01 cycles                 ``test-lane_clock_ppm_slow``
 Alignment after reset or restart,         6,163 cycles worst of 8,192  ``test-lane_align_time``
 default period
-Dead lane erased                          0.98 to 1.83 periods (bound  ``test-lane_fault_dead``
+Dead lane erased                          1.02 to 1.86 periods (bound  ``test-lane_fault_dead``
                                           3)
 Lane relocked after recovery              1.0 to 1.4 periods (bound 4) ``test-lane_fault_recover``
 Restart at a random phase, small period   2.4 to 3.2 periods (bound 4) ``test-lane_fault_restart_phase``
@@ -193,8 +194,8 @@ FIFO peak occupancy over 10^6 beats       7 of 16 at +1,000 ppm, 4 at  ``test-la
                                           -1,000 ppm                   ``test-lane_fifo_slow``
 Codec behind the block, three dead lanes  2,000 of 2,000 words         ``test-lane_system``
                                           corrected, none flagged
-2-beat code across 48 breaks              11,508 words marked good,    ``test-lane_system_breaks``
-                                          all equal; 264 flagged or
+2-beat code across 48 breaks              11,527 words marked good,    ``test-lane_system_breaks``
+                                          all equal; 256 flagged or
                                           cut
 ========================================= ============================ ===============================
 
