@@ -546,24 +546,35 @@ other blocks, and the placed figure is the one we quote.
 Each unit is synthesized alone at its default parameters, for example
 ``make synth SYN_TOP=acf_lane_align``. A unit alone is timed against the
 clock ports it has. The FIFO has two, and ``wr_clk`` is timed as
-``phy_rx_clk`` and ``rd_clk`` as ``clk``. Every other unit has one port
-named ``clk`` and gets that clock alone, whichever clock drives it in the
-block, so its ports that cross to the other clock are timed as ordinary
-ports there. One alignment unit is one lane, and the block holds 35 of
-them.
+``phy_rx_clk`` and ``rd_clk`` as ``clk``. The reset unit
+``acf_lane_rx_reset`` has both of the block's clock ports. Every other unit
+has one port named ``clk`` and gets that clock alone, whichever clock
+drives it in the block, so its ports that cross to the other clock are
+timed as ordinary ports there. One alignment unit is one lane, and the
+block holds 35 of them.
 
 Constraints
 ~~~~~~~~~~~
 
 Both clocks have a period of 2,777 ps and 50 ps of setup uncertainty, and
 the ports have the decoder's delays (20% of the period late, 2% early for
-inputs and 0 for outputs). ``phy_rx_data``, ``phy_rx_err`` and
-``phy_rx_rst_n`` are timed against ``phy_rx_clk``, and every other port
-against ``clk``. As for the decoder, the reset trees get their buffers only
-in layout, so before that we time data pins only. The clear pins of the
-four reset synchronizers (the top's two and the FIFO's two) are the
-exception, because they take a reset released in the other clock and are
-bounded as crossings.
+inputs and 0 for outputs). ``phy_rx_data`` and ``phy_rx_err`` are timed
+against ``phy_rx_clk``, and every other port but ``phy_rx_rst_n`` against
+``clk``. ``phy_rx_rst_n`` may move at any time and only a synchronizer in
+``clk`` takes it, so it has no input delay and no hold check. A limit of one
+period still bounds its path, because the receive half's reset latency of
+three or four ``clk`` edges counts on it.
+
+Each reset of the receive half comes from a flop of the clock it resets.
+``rx_rst_n`` is a ``clk`` flop and ``phy_rst_n`` the last flop of a
+synchronizer in ``phy_rx_clk`` (see Lane block microarchitecture, Reset
+domains). So their recovery and removal checks are ordinary paths of one
+clock. The only clear pins that a reset reaches from the other clock are
+those of the synchronizer that makes ``phy_rst_n``, which ``rst_n`` clears.
+Its release there is harmless, because the synchronizer's input
+(``rx_rst_n``) is still low then. As for the decoder, the reset trees get
+their buffers only in layout, so before that we time data pins only, and
+the false path covers every clear pin.
 
 ================================== ======================================= ===========================================
 Exception                          Paths                                   Reason
@@ -572,11 +583,14 @@ Asynchronous clock groups, paths   between ``clk`` and ``phy_rx_clk``      no fi
 kept                                                                       the paths stay so that the limits below
                                                                            can bound them
 No hold check, each way            between the two clocks                  the edges meet at any phase
-False path                         to the clear pins of every register but unbuffered reset trees before layout
-                                   the reset synchronizers
+False path                         to the clear pins of every register     unbuffered reset trees before layout
+No input delay, limit from         ``phy_rx_rst_n`` to its synchronizer    moves at any time, and the reset latency
+``phy_rx_rst_n``                                                           counts on one period
 Limit to each synchronizer's first FIFO pointers both ways, configuration, a gray pointer never has two bits in
 flop                               read and cause toggles and their        flight when it is sampled
-                                   acknowledges, status levels
+                                   acknowledges, status levels, the reset
+                                   request, the receive half's reset into
+                                   ``phy_rx_clk`` and back
 Limit through ``reg_cfg_data`` and configuration record and read tag into  held from the toggle until it is
 ``reg_rd_tag``                     ``phy_rx_clk``                          acknowledged, and taken two synchronizer
                                                                            flops after it
@@ -584,8 +598,6 @@ Limit through ``rxs_rd_tag`` and   the answer to a read into ``clk``       held 
 ``rxs_rd_data``                                                            synchronizer flops after its toggle
 Limit from the FIFO's storage      FIFO entries into ``clk``, when they    an entry is written before the pointer that
                                    are flops                               shows it enters the synchronizer
-Limit to the reset synchronizers'  each reset into the four reset          released in the other clock, and again in
-clear pins                         synchronizers                           their own by two flops
 ================================== ======================================= ===========================================
 
 Each limit is one period (2,777 ps) and leaves out clock latency, so that
@@ -593,14 +605,40 @@ after the clock tree it still bounds the data path alone. The clock groups
 keep their paths (``-allow_paths``) because the timer otherwise drops a
 maximum delay between two clock groups, and the crossing would go
 unchecked. A path between the clocks that no limit named would then be
-timed as if the clocks were related. On the netlist of ``make synth
-SYN_TOP=acf_lane`` we listed every path from one clock to the other with
-the timer, and each one ended under a limit: the 26 synchronizer inputs,
-the registers of the receive half that take the configuration record and
-the read tag, the registers of the register unit that take the answer, and
-the reset synchronizers. At the default FIFO_DEPTH of 16 the FIFO's storage
-is register-file macros, whose ports each have their own clock, so the
-storage limit finds nothing there.
+timed as if the clocks were related. On the placed netlist of ``make synth
+SYN_TOP=acf_lane SYN_PLACE=1`` we listed every path from one clock to the
+other with the timer (225 endpoints into ``phy_rx_clk`` and 73 into
+``clk``), and each one ended under a limit: the 29 synchronizer inputs, the
+registers of the receive half that take the configuration record and the
+read tag, and the registers of the register unit that take the answer. At
+the default FIFO_DEPTH of 16 the FIFO's storage is register-file macros,
+whose ports each have their own clock, so the storage limit finds nothing
+there.
+
+Note that the timer stops at a clear pin and does not follow it to the
+flop's output unless ``sta_preset_clear_arcs_enabled`` is set, and it is
+not set in ``make synth``. A reset's effect on the flops that sample a flop
+it clears is therefore in none of the figures below. We timed it once,
+outside make, on the placed block with that variable set:
+
+* from ``rx_rst_n`` to flops and ports outside the receive half (the
+  register unit's answer, capture and cause registers, ``rx_out`` and the
+  FIFO's read port), setup met by 1,700 ps at the slow corner and hold by
+  170 ps at the fast corner. Every such path into ``phy_rx_clk`` ended
+  under a limit and met it by 1,487 ps;
+* from ``phy_rst_n``, setup missed at 27 endpoints, by up to 51 ps, all of
+  them the PRBS check's ``aln_diff_q`` in alignment units. The worst runs
+  through the cleared ``g_lane[4].u_align.aln_label_q[0]`` into
+  ``g_lane[1].u_align.aln_diff_q[9]``. That register has no reset and is
+  loaded with zero at every edge while the lane's seeded flag is clear,
+  which it is throughout the reset, so a late value there lasts one cycle
+  of a reset that lasts several. Hold met by 247 ps.
+
+About 890 ps of the worst of these paths is the chain of slew buffers that
+takes ``phy_rst_n`` to its 8,095 clear pins. The layout of the block should
+time these paths with the variable set, and either buffer ``phy_rst_n`` for
+them or keep the misses into ``aln_diff_q`` as an exception with this
+reason.
 
 Results
 ~~~~~~~
@@ -610,55 +648,61 @@ Unit                Cells   Registers Area   Macros Setup,   Setup, Hold,    Hol
                                       (um2)         no wires placed no wires placed
 =================== ======= ========= ====== ====== ======== ====== ======== ======
 acf_lane_tx         7,563   1,752     1,200  0      +1,311   +1,183 +35.0    +35.9
-acf_lane_regs       842     211       135    0      +1,392   +1,359 +30.8    +30.8
+acf_lane_regs       832     209       134    0      +1,481   +1,400 +30.8    +31.4
 acf_lane_rx_stat    20,505  4,063     3,002  0      +851     +613   +30.8    +31.3
 acf_lane_align      1,013   246       155    0      +1,336   +1,139 +21.7    +22.0
 acf_lane_deskew     2,397   463       344    0      +416     +476   +32.2    +32.9
 acf_lane_remap      15,257  2,555     2,330  0      +1,579   +1,557 +21.7    +21.7
-acf_lane_cdc_fifo   149     47        1,677  6      +1,551   +1,523 +12.8    +13.8
-acf_lane            82,720  17,705    14,374 6      -2,878   +476   -2.2     -0.8
+acf_lane_cdc_fifo   138     43        1,675  6      +1,497   +1,491 +12.8    +13.6
+acf_lane_rx_reset   18      8         3.7    0      +2,068   +2,062 +30.8    +30.9
+acf_lane            82,602  17,703    14,362 6      -40,556  +634   -2.2     -0.8
 =================== ======= ========= ====== ====== ======== ====== ======== ======
 
 Setup slack is the worst at the slow corner and hold slack the worst at the
-fast corner, in ps, over every path group, crossings and recovery included.
-Each row comes from ``make synth SYN_TOP=UNIT``, then the same with
-``SYN_PLACE=1``, on the current RTL. A unit takes a few seconds and the
-whole block about 40 s without placement and 100 s with it.
+fast corner, in ps, over every path group and crossing. Each row comes
+from ``make synth SYN_TOP=UNIT``, then the same with ``SYN_PLACE=1``. The
+rows of ``acf_lane_regs``, ``acf_lane_cdc_fifo``, ``acf_lane_rx_reset`` and
+``acf_lane`` were measured on the RTL with the receive half's reset unit.
+That change touched neither the RTL nor the constraints of the other
+units, and their rows are from the run before it. A unit takes a few seconds and the
+whole block about 50 s without placement and two to three minutes with it.
 
-Without wires the whole block misses setup only where ``rst_n`` enters the
-four reset synchronizers, through the AND with ``phy_rx_rst_n``. The port
-also reaches 1,563 clear pins of the transmitter and the register unit
-directly, and the net is slow without its buffers (-2,878 ps). Placement
-buffers it, and these paths then meet. The worst data path without wires
-meets by 860 ps.
+Without wires the whole block misses setup at one path only, into the
+synchronizer that takes ``phy_rst_n`` back to ``clk``
+(``u_rx_reset.u_phy_reset_sync.sync_out_q`` to
+``u_rx_reset.u_phy_up_sync.sync_meta_q``, -40,556 ps against its limit of
+one period). That synchronizer's input sits on the same net as the 8,095
+clear pins of ``phy_rst_n``, and without buffers the net is slow.
+Placement buffers it, and the path then meets. The worst data path without
+wires meets by 643 ps.
 
-The only misses after placement are hold misses of under a picosecond
-(-0.8 ps, -2.2 ps without wires), from ``phy_rx_rst_n`` into the first flop
-of a reset synchronizer and from the remap's write register to the FIFO
-macros' write-data pins. The reset port's release is asynchronous to the
-flop by design, which is why it has a synchronizer, and the macros ask for
-50 ps of hold as in the decoder's case (see Hold). Layout repairs both
-after the clock tree.
+The only miss after placement is a hold miss of 0.8 ps (2.2 ps without
+wires) from the remap's write register (``u_remap.rmp_wr_data_q[131]``) to
+a write-data pin of the FIFO's macros, which ask for 50 ps of hold as in
+the decoder's case (see Hold). Layout repairs it after the clock tree.
 
 ================= =============================================================
 Unit              Worst setup path (placed)
 ================= =============================================================
 acf_lane_tx       ``tx_next_repair_q[13]`` to ``tx_label_q[91]`` (27 cells)
-acf_lane_regs     ``paddr[9]`` to ``apb_rdata_q[12]`` (12 cells)
+acf_lane_regs     ``paddr[10]`` to ``apb_rdata_q[15]`` (12 cells)
 acf_lane_rx_stat  ``rxs_rx_cnt_q[48]`` to ``rxs_rx_cnt_q[95]`` (49 cells)
 acf_lane_align    ``aln_word_d2_q[6]`` to ``aln_count_q[10]`` (22 cells)
 acf_lane_deskew   ``aln_label[71]`` to ``dsk_aligned[34]`` (port to port)
 acf_lane_remap    ``fifo_full`` to ``rmp_wr_en`` (port to port, 1 cell)
-acf_lane_cdc_fifo ``wr_en`` to ``fifo_no_room_q`` (11 cells)
-acf_lane          ``rst_n`` to ``u_fifo.u_rd_reset.rst_out_q`` (recovery)
+acf_lane_cdc_fifo ``wr_en`` to ``fifo_no_room_q`` (10 cells)
+acf_lane_rx_reset ``rx_rst_n_q`` to the port ``rx_rst_n`` (1 cell)
+acf_lane          ``g_lane[32].u_align.aln_label_q[3]`` to
+                  ``u_remap.rmp_src_s1[31]`` (38 cells)
 ================= =============================================================
 
 The deepest logic of the block is in the receive statistics, where the
 registered count of erased symbols in a beat is added into the 48-bit
 ERASED counter, a 48-bit add in one cycle. It met by 652 ps in the run
-before the deskew began to hold lost lanes, and was not reported alone
-after it, when the block's worst path became the recovery of ``rst_n``.
-It stays as it is. If a layout showed it failing, the first fix would be to split
+before the deskew began to hold lost lanes. In the placed block it is not
+among the five worst paths, which all run from a lane's label register
+into the remap's lane selects and framing state and meet by 634 ps or
+more. It stays as it is. If a layout showed it failing, the first fix would be to split
 the counter into two halves with a registered carry. The transmitter's
 worst paths recompute the labels and source selects of the map in force
 from the repair set. In the alignment unit they run from the word window
@@ -673,7 +717,7 @@ the delay line read are not among the worst paths.
 Size and layout
 ~~~~~~~~~~~~~~~
 
-At 82,720 cells the whole block is past the 40,000 that we lay out in one
+At 82,602 cells the whole block is past the 40,000 that we lay out in one
 piece, so a layout would take each unit alone at its default size and the
 whole block at a reduced size. The build parameters that keep the 320-bit
 beat and the 35 lanes shrink it little. ``make synth SYN_TOP=acf_lane
@@ -709,7 +753,11 @@ Not run for the lane block
 
 * any layout, of the units or of the reduced block,
 * equivalence of a netlist to the RTL,
-* gate-level simulation of the netlist.
+* gate-level simulation of the netlist,
+* the reduced-size synthesis and the units whose RTL the receive reset
+  change did not touch, again after it,
+* a reset's effect through clear pins in ``make synth`` (timed once, see
+  Constraints).
 
 Not run
 -------

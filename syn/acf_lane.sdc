@@ -24,9 +24,13 @@ set two_clocks [expr {[llength [get_clocks -quiet phy_rx_clk]] > 0 &&
 # Ports and their clocks
 set clk_inputs {}
 set phy_inputs {}
+set async_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {$two_clocks && ([string match phy_rx_* [get_full_name $port]] ||
-      [string match wr_* [get_full_name $port]])} {
+  set name [get_full_name $port]
+  if {$two_clocks && $name eq "phy_rx_rst_n"} {
+    lappend async_inputs $port
+  } elseif {$two_clocks && ([string match phy_rx_* $name] ||
+      [string match wr_* $name])} {
     lappend phy_inputs $port
   } else {
     lappend clk_inputs $port
@@ -35,7 +39,8 @@ foreach port [all_inputs -no_clocks] {
 set clk_outputs {}
 set phy_outputs {}
 foreach port [all_outputs] {
-  if {$two_clocks && [string match wr_* [get_full_name $port]]} {
+  set name [get_full_name $port]
+  if {$two_clocks && ([string match wr_* $name] || $name eq "phy_rst_n")} {
     lappend phy_outputs $port
   } else {
     lappend clk_outputs $port
@@ -55,6 +60,12 @@ foreach {inputs clock} [list $clk_inputs $port_clock $phy_inputs phy_rx_clk] {
   }
 }
 
+# phy_rx_rst_n may move at any time and only a synchronizer in clk takes it,
+# so it gets no input delay and no hold check, only the limit below
+if {[llength $async_inputs] > 0} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $async_inputs
+}
+
 # Outputs
 foreach {outputs clock} [list $clk_outputs $port_clock $phy_outputs phy_rx_clk] {
   if {[llength $outputs] > 0} {
@@ -66,20 +77,12 @@ foreach {outputs clock} [list $clk_outputs $port_clock $phy_outputs phy_rx_clk] 
 # Resets
 # The reset trees get their buffers only in layout, so before that their
 # recovery and removal paths would show the fanout of unbuffered nets. We
-# time data pins only until then. The reset synchronizers' own clear pins
-# are the exception, because they take the other clock's reset.
-set tree_pins {}
-set reset_sync_pins {}
-foreach pin [all_registers -async_pins] {
-  set name [get_full_name $pin]
-  if {[string match *rst_meta_q* $name] || [string match *rst_out_q* $name]} {
-    lappend reset_sync_pins $pin
-  } else {
-    lappend tree_pins $pin
-  }
-}
-if {[llength $tree_pins] > 0} {
-  set_false_path -to $tree_pins
+# time data pins only until then. The one clear pin that a reset reaches
+# from the other clock is rst_n at the phy_rst_n synchronizer, which rst_n
+# releases while the synchronizer's input is still low.
+set clear_pins [all_registers -async_pins]
+if {[llength $clear_pins] > 0} {
+  set_false_path -to $clear_pins
 }
 
 # Crossings
@@ -90,8 +93,8 @@ set held_to_clk [get_nets -quiet {rxs_rd_tag[*] rxs_rd_data[*]}]
 set fifo_storage [get_cells -quiet -hierarchical *u_ram.g_flops.mem*]
 puts "acf_lane.sdc: [llength [all_clocks]] clocks, [llength $sync_inputs]\
   synchronizer inputs, [llength $held_to_phy] + [llength $held_to_clk] held\
-  bits, [llength $fifo_storage] FIFO storage flops, [llength $reset_sync_pins]\
-  reset synchronizer pins"
+  bits, [llength $fifo_storage] FIFO storage flops, [llength $async_inputs]\
+  asynchronous inputs"
 if {$two_clocks && [llength $sync_inputs] == 0} {
   puts "acf_lane.sdc: warning: two clocks but no synchronizer"
 }
@@ -112,9 +115,16 @@ if {$two_clocks} {
   # Each synchronizer input within one period, so that a gray pointer never
   # has two bits in flight when it is sampled. This covers the FIFO pointers
   # both ways, the configuration, read and cause toggles, their
-  # acknowledges, and the status levels.
+  # acknowledges, the status levels, the reset request from phy_rx_rst_n,
+  # and the receive half's reset into phy_rx_clk and back.
   if {[llength $sync_inputs] > 0} {
     set_max_delay -ignore_clock_latency $crossing_max -to $sync_inputs
+  }
+
+  # phy_rx_rst_n reaches its synchronizer within one period, which the
+  # receive half's reset latency counts on
+  if {[llength $async_inputs] > 0} {
+    set_max_delay -ignore_clock_latency $crossing_max -from $async_inputs
   }
 
   # The configuration record and the read tag are held from their toggle
@@ -134,11 +144,5 @@ if {$two_clocks} {
   # the read side never takes it while it changes.
   if {[llength $fifo_storage] > 0} {
     set_max_delay -ignore_clock_latency $crossing_max -from $fifo_storage -to $clk_clock
-  }
-
-  # A reset synchronizer's clear pins take a reset released in the other
-  # clock, and its two flops release it again in their own
-  if {[llength $reset_sync_pins] > 0} {
-    set_max_delay -ignore_clock_latency $crossing_max -to $reset_sync_pins
   }
 }
