@@ -202,14 +202,15 @@ Codec behind the block, three dead lanes  2,000 of 2,000 words         ``test-la
 Mutants
 -------
 
-The block's thirty rows are m64 to m93 of the project's mutant table, drawn
-once from its units, half in control logic, and committed before any run.
-Each runs against its unit's test (``make mutants``). 24 are killed, two are
-proved equivalent by eqy (m79, m92), two are waived with their reasons in
-the table (m66, m88), and two survive (m77, m90). The two survivors change
-the reset value of a register that is loaded again before any output reads
-it. A proof needs a sequential check from reset, which the project's
-equivalence setup does not do, so they stay out of the CI run
+The block's rows are m64 to m95 of the project's mutant table, drawn from
+its units, half in control logic, and committed before any run. m69 left
+the table when its line in the FIFO went, and m94 and m95 were drawn in its
+place. Each runs against its unit's test (``make mutants``). 24 are killed,
+three are proved equivalent by eqy (m79, m92, m95), two are waived with
+their reasons in the table (m66, m88), and two survive (m77, m90). The two
+survivors change the reset value of a register that is loaded again before
+any output reads it. A proof needs a sequential check from reset, which the
+project's equivalence setup does not do, so they stay out of the CI run
 (``MUTANT_SKIP``) and are listed as known issues.
 
 What was not run
@@ -222,4 +223,6 @@ What was not run
   every test.
 * Gate-level simulation and layout.
 * The unit and top-level tests ran in Verilator during their writing, but
-  CI runs them in the simulator only.
+  CI runs them in the simulator only. The receive reset controller's unit
+  test, ``lane_reset_phase``, the clock-edge checkers and the FIFO checker's
+  new properties have run in the simulator only.
