@@ -6,7 +6,9 @@ reviewer who had only the requirements and the plan, and who worked its
 cases by hand. The plan already carried each fix when the specification was
 written. The first table keeps those findings, D1 to D8. The second holds the
 faults that the first top-level tests found in the specification and the
-RTL, with their fixes. Test names are those of the regression list (``make
+RTL, with their fixes. The third holds a fault in the receive half's reset
+found by reading the RTL against the specification, and what a second
+independent review of its fix found. Test names are those of the regression list (``make
 test-NAME``).
 
 Plan review
@@ -171,3 +173,97 @@ Found by the first tests
      - ``lane_fault_undecodable``, ``lane_clock_phy_reset``, the deskew unit
        tests and the deskew checker (a lost lane is held at most one delay
        line's length)
+
+Receive reset
+-------------
+
+The fix of R1 changed the architecture, so it was reviewed in the same way
+as the plan, by a reviewer who had the requirements, the plan and the
+changed documents. The reviewer worked each case in scratch simulations
+whose synchronizer model takes an input that changes near the clock edge
+as old or new at random, and found R2 to R5. In the same runs about 4,200
+pulses of every length and phase, with clocks equal and 1,000 ppm apart,
+stopped clocks, ``rst_n`` alone, reads, configuration records and cause
+toggles in flight, and the FIFO nearly full and nearly empty, kept every
+handshake in step and delivered only completely written beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 30 26 20
+
+   * - No.
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - serious
+     - A lone ``phy_rx_rst_n`` fell 20 ps before a ``clk`` edge while beats
+       were delivered and a PHY read was waiting. ``rst_n & phy_rx_rst_n``
+       went unsynchronized to the clear pins of the ``clk``-side reset
+       synchronizer and of the FIFO's read side, so ``rx_out_valid``,
+       ``rx_aligned``, the read handshake and the cause receivers cleared
+       between edges while the codec's input, the APB answer registers and
+       the sticky causes sampled them. The codec could load part of a
+       pending code (n = 64 with t = 15, which is illegal), a read could end
+       with ``pready`` and stale data, and a cause could set with no event.
+     - ``acf_lane_rx_reset`` makes the receive half's resets. ``rx_rst_n``
+       is a ``clk`` flop that follows ``phy_rx_rst_n`` through a
+       synchronizer, ``phy_rst_n`` is ``rx_rst_n`` through a synchronizer in
+       ``phy_rx_clk``, and each move waits for the PHY side to follow the
+       last. The FIFO takes each side's reset as given.
+     - ``lane_reset_phase``, ``lane_reset_phase_2`` with the clock-edge
+       checker in every top-level test (155 changes off the edge against
+       the old design, none now), the register unit's edge assertions in
+       ``lane_regs``, ``lane_rx_reset`` and its variants, ``lane_fifo_*``
+   * - R2
+     - minor
+     - ``phy_rx_clk`` stops just after the ``clk`` side has released the
+       receive half, and ``phy_rx_rst_n`` falls again. The request waits
+       for the PHY side to follow the release, which needs its clock, so
+       STATUS.RX_RESET stays low and a PHY read ends by the time-out, not
+       with ``pslverr`` after one wait state. If the clock stops after the
+       PHY side has entered reset, the ``clk`` side leaves reset and reads
+       time out as well.
+     - None in the RTL, because the handshake must not move without the
+       PHY side. The Resets section states both cases.
+     - ``lane_rx_reset_stop`` and ``lane_rx_reset_slow_stop`` stop the
+       clock at random points, some with a request while leaving, and check
+       that the handshake holds. No project test checks STATUS or a read in
+       this exact case, which only the review's scratch run reached.
+   * - R3
+     - minor
+     - ``phy_rx_rst_n`` falls just before a ``clk`` edge and its
+       synchronizer resolves late, so the ``clk`` side enters reset at the
+       fourth edge. A beat written by the PHY side between the fall and that
+       first edge reaches ``rx_out`` one cycle before the reset, where the
+       text said every beat delivered was written before the fall.
+     - None in the RTL, because a synchronizer cannot avoid it. The Resets
+       section allows beats written up to about one ``clk`` cycle after the
+       fall. They are complete beats of the traffic.
+     - ``lane_reset_phase`` (scoreboard), ``lane_fifo_*`` (the FIFO checker
+       takes only entries written while both sides were up)
+   * - R4
+     - minor
+     - A cause event taken by the PHY side at the edge where ``phy_rx_rst_n``
+       falls toggles its request, which reaches the ``clk`` side's
+       synchronizer as the ``clk`` side enters reset and clears it, so the
+       cause is lost. Events two or more cycles earlier were kept.
+     - None in the RTL, because one toggle bit per cause cannot tell a
+       real toggle from its return to zero at the PHY side's reset. The
+       Resets section says that events from about one cycle before the
+       fall until the receive half is out of reset may set no cause.
+     - ``lane_reset_phase`` (no cause without an event, causes set before
+       the reset kept), ``lane_regs``
+   * - R5
+     - minor
+     - At equal clock frequencies with the write pointer's change 60 ps
+       before the ``clk`` edge, the synchronizer resolves early or late from
+       beat to beat, and the write-to-``rx_out`` latency was 3 cycles for
+       some beats and 4 for others. The target asks for a constant latency
+       while aligned. This predates the reset change.
+     - None. Any synchronizer shows this at a phase inside its window, and
+       the target is the plan's. Listed as a known issue.
+     - Not covered: the simulator has no metastability, and
+       ``lane_latency`` measures a constant latency.
+

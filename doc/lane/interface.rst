@@ -450,28 +450,35 @@ half sees a flop of it change between two edges of its clock:
 * the ``clk`` side (FIFO read side, read and configuration handshakes, cause
   receivers, status synchronizers) enters reset at the third or fourth rising
   edge of ``clk`` after ``phy_rx_rst_n`` falls. Until then ``rx_out`` delivers
-  beats as usual, each of them written into the FIFO before the reset. From
-  that edge on ``rx_out_valid``, ``rx_aligned``, STATUS.ALIGNED and
-  STATUS.FRAMING_UP are low and STATUS.RX_RESET is high;
+  beats as usual, each of them written completely into the FIFO before the
+  fall or up to about one ``clk`` cycle after it. From that edge on
+  ``rx_out_valid``, ``rx_aligned``, STATUS.ALIGNED and STATUS.FRAMING_UP are
+  low and STATUS.RX_RESET is high;
 * the PHY side enters reset 2 or 3 ``phy_rx_clk`` cycles later, and only
   while ``phy_rx_clk`` runs. Every lane unlocks, T is cleared, the PHY side's
   counters clear and the FIFO's write side empties. An event of the PHY side
-  in the cycles between the two entries sets no sticky cause;
+  from about one ``clk`` cycle before ``phy_rx_rst_n`` falls until the
+  receive half is out of reset may set no sticky cause;
 * the transmit half and the registers keep running. A read of the PHY side
   ends with ``pslverr`` while STATUS.RX_RESET is high;
 * the ``clk`` side leaves reset at the third or fourth rising edge of ``clk``
   after ``phy_rx_rst_n`` rises, but not before it has seen the PHY side in
-  reset. With ``phy_rx_clk`` stopped it therefore stays in reset until the
-  clock runs. The PHY side leaves reset 2 or 3 ``phy_rx_clk`` cycles after
-  the ``clk`` side;
+  reset. If ``phy_rx_clk`` stops before the PHY side has entered reset, the
+  ``clk`` side therefore stays in reset until the clock runs. If it stops
+  later, the ``clk`` side leaves reset and PHY reads end by the time-out.
+  The PHY side leaves reset 2 or 3 ``phy_rx_clk`` cycles after the ``clk``
+  side;
 * when the ``clk`` side leaves reset, the registers send the receive
   configuration again, and the lanes start their search once it has arrived.
   Delivery resumes at a DATA_SOC, so no partial word is delivered.
 
 Each move of the receive half into or out of reset waits until the PHY side
-has followed the one before it. A fall of ``phy_rx_rst_n`` that comes while
-the receive half is still leaving reset therefore takes effect once it is
-out, about 8 cycles later, and is never lost.
+has followed the one before it, which needs ``phy_rx_clk``. A fall of
+``phy_rx_rst_n`` that comes while the receive half is still leaving reset
+therefore takes effect once it is out, about 8 cycles later with the clock
+running, and is never lost. Until then STATUS.RX_RESET is low and a read
+of the PHY side is sent as usual, so with ``phy_rx_clk`` stopped in that
+window it ends by the time-out.
 
 While the logic behind a port is in reset, the port takes no transfer:
 ``tx_in_ready`` and ``rx_out_valid`` are low, and ``pready`` is low while
