@@ -1,3 +1,4 @@
++incdir+..
 +incdir+../../../../rtl/include
 ../../../models/fakeregfile_128x64.v
 ../../../../rtl/lib/acf_sync_bit.v

@@ -1,3 +1,4 @@
++incdir+..
 ../../../../rtl/lib/acf_sync_bit.v
 ../../../../rtl/lane/acf_lane_rx_reset.v
 ../../checkers/acf_lane_rx_reset_chk.sv

@@ -27,21 +27,8 @@ module tb_lane_rx_reset;
       .phy_rst_n(phy_rst_n)
   );
 
-  // Random source, identical in every simulator
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd(int range);
-    int unsigned limit;
-    limit = range;
-    return int'(rnd32() % limit);
-  endfunction
+  // Random source
+  `include "acf_lane_unit_rng.svh"
 
   function automatic real rnd_fraction();
     return (rnd32() % 1000) * 0.001;

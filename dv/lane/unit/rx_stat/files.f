@@ -1,3 +1,4 @@
++incdir+..
 +incdir+../../../../rtl/include
 ../../../../rtl/lib/acf_sync_bit.v
 ../../../../rtl/lane/acf_lane_rx_stat.v

@@ -115,21 +115,8 @@ module tb_lane_rx_stat;
       .rmp_framing_up(rmp_framing_up)
   );
 
-  // Random source, identical in every simulator
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd(int range);
-    int unsigned limit;
-    limit = range;
-    return int'(rnd32() % limit);
-  endfunction
+  // Random source
+  `include "acf_lane_unit_rng.svh"
 
   int errors;
   int checks;

@@ -1,3 +1,4 @@
++incdir+..
 +incdir+../../../../rtl/include
 ../../../../rtl/lane/acf_lane_tx.v
 ../../checkers/acf_lane_tx_chk.sv
