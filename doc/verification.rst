@@ -507,13 +507,12 @@ idle. An earlier run of the link layer without its coverage and proofs took
 20.7 minutes. The two-core run was not repeated with the link layer.
 
 With the lane block's lint, elaboration, tests and mutants, ``.ci/run`` in
-a fresh clone with an empty HOME on eight cores took 33.4 minutes and 191
-CPU minutes: ``lint`` 75 s, ``elab`` 6 s, ``mutants`` 503 s (89 of 91
-rows), ``formal`` 447 s, ``coverage`` 632 s, ``test-rest`` 304 s (now with
-the lane block's 62 tests, 30 CPU minutes) and ``timing`` 30 s; 238 passed
-and 0 failed. The lane block's system test across breaks, about 52 CPU
-seconds, joined after that run. The half hour that CI aims at is missed by
-about 3 minutes, most of it the lane block's tests and mutants.
+a fresh clone with an empty HOME on eight otherwise idle cores took 36.5
+minutes and 192 CPU minutes: ``lint`` 85 s, ``elab`` 8 s, ``mutants`` 525 s
+(90 of 92 rows), ``formal`` 448 s, ``coverage`` 706 s, ``test-rest`` 367 s
+(with the lane block's 72 tests) and ``timing`` 32 s; 248 passed and 0
+failed. The half hour that CI aims at is missed by about 6.5 minutes, most
+of it the lane block's tests and mutants.
 
 The two-core run misses the half hour that CI aims at by about 11 minutes.
 Moving the three longest top-level tests to the simulator took 15 minutes
