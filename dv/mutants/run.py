@@ -18,8 +18,10 @@ HERE = pathlib.Path(__file__).resolve().parent
 # Left out of every mutant folder
 SKIPPED = {"build", ".git"}
 
-# Waiver column of a row whose fault is shown equivalent instead of killed
-PROOF_PREFIX = "equivalent, proved by eqy:"
+# Waiver column of a row whose fault is shown equivalent instead of killed:
+# by eqy, which matches the two sides at ports and registers, or by sby,
+# which proves a harness of both sides from reset
+PROOF_PREFIXES = {"equivalent, proved by eqy:": "eqy", "equivalent, proved by sby:": "sby"}
 # Sources the proofs read from the unchanged tree
 PROOF_SOURCES = ("rtl", "dv/models", "dv/mutants/equiv")
 # Partitions of one proof run at once
@@ -105,29 +107,43 @@ def run_test(folder, test, wall, watchdog, vectors=None):
 
 
 def proof_file(row):
+    """The proof script named in the waiver column, or None."""
+    return proof_of(row)[1]
+
+
+def proof_of(row):
+    """The prover and proof script named in the waiver column."""
     waiver = row.get("waiver", "-")
-    if waiver.startswith(PROOF_PREFIX):
-        return waiver[len(PROOF_PREFIX) :].strip()
-    return None
+    for prefix, prover in PROOF_PREFIXES.items():
+        if waiver.startswith(prefix):
+            return prover, waiver[len(prefix) :].strip()
+    return None, None
 
 
-def run_proof(root, folder, script, wall):
+def run_proof(root, folder, prover, script, wall):
     """Prove the mutated copy in folder equal to the sources under root/gold.
 
     The script reads the original from gold/ and the mutant from the folder
-    itself, so eqy runs in the folder. Returns equivalent, not proved,
-    timeout or no eqy.
+    itself, so the prover runs in the folder. Returns equivalent, not proved,
+    timeout or no eqy (no sby).
     """
-    if shutil.which("eqy") is None:
-        return "no eqy"
+    if shutil.which(prover) is None:
+        return f"no {prover}"
     gold = folder / "gold"
     for source in PROOF_SOURCES:
         shutil.copytree(root / source, gold / source, ignore=shutil.ignore_patterns("__pycache__"))
-    # Partitions are proved a few at a time, because the simulated rows are
-    # done long before the largest proofs
-    command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "eqy", str(root / script)]
+    if prover == "eqy":
+        # Partitions are proved a few at a time, because the simulated rows
+        # are done long before the largest proofs
+        command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "eqy", str(root / script)]
+    else:
+        # sby finds the files of its [files] section next to its script, so
+        # the script runs from a copy in the folder
+        local = folder / pathlib.PurePath(script).name
+        shutil.copy2(root / script, local)
+        command = ["sby", "-f", "-d", "sby", local.name]
     environment = dict(os.environ, TMPDIR="/tmp")
-    with open(folder / "eqy.log", "w") as log:
+    with open(folder / f"{prover}.log", "w") as log:
         process = subprocess.Popen(
             command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=environment, start_new_session=True
         )
@@ -137,8 +153,8 @@ def run_proof(root, folder, script, wall):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timeout"
-    # eqy leaves a file named after its verdict in its work folder
-    passed = status == 0 and (folder / "eqy" / "PASS").exists()
+    # Both leave a file named after their verdict in their work folder
+    passed = status == 0 and (folder / prover / "PASS").exists()
     return "equivalent" if passed else "not proved"
 
 
@@ -191,7 +207,7 @@ def main():
             print(f"base {test}: {verdict}", flush=True)
 
     def run_row(row):
-        script = proof_file(row)
+        prover, script = proof_of(row)
         if script:
             if not (root / script).exists():
                 return row, "no proof", "", 0.0, 0.0
@@ -201,7 +217,7 @@ def main():
             if note is None:
                 return row, "line gone", "", 0.0, 0.0
             start = time.monotonic()
-            outcome = run_proof(root, folder, script, args.wall)
+            outcome = run_proof(root, folder, prover, script, args.wall)
             return row, outcome, note, 0.0, time.monotonic() - start
         if row["test"] == "-":
             return row, "no test", "", 0.0, 0.0
@@ -256,6 +272,13 @@ def main():
     )
     for outcome in sorted(set(counts) - {"killed", "equivalent", "survived", "waived"}):
         print(f"mutants: {counts[outcome]} {outcome}")
+    by_block = {}
+    for row, outcome, _, _, _ in results:
+        block = by_block.setdefault(block_of(row["file"]), {})
+        block[outcome] = block.get(outcome, 0) + 1
+    for block, tally in sorted(by_block.items()):
+        listed = ", ".join(f"{count} {outcome}" for outcome, count in sorted(tally.items()))
+        print(f"mutants: {block} rows: {sum(tally.values())} run, {listed}")
     # Each block has its own thirty rows and at most two waivers
     waived_by_block = {}
     for row, outcome, _, _, _ in results:
