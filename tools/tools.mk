@@ -115,3 +115,28 @@ EQ_JOB = printf '%s\n' \
 
 # $(call EQ_RUN,folder,prefix): exits 0 only when the netlist is proved equal
 EQ_RUN = cd $(1) && $(2) $(EQCHECK) --config job.yaml
+
+# $(call EQ_JOB_RESET,top,wall budget in s,clocks,active-low resets,threads):
+# the job file of a check from reset, on standard output. Both sides start
+# with every reset held low for one clock and every register free, so a
+# register that differs only in its reset value, or that synthesis merged,
+# is judged by what the outputs show from then on.
+eq_resets = {$(subst @, ,$(subst $(eq_space),$(eq_comma) ,$(foreach port,$(1),$(port):@0)))}
+EQ_JOB_RESET = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: $(call eq_quote,$(SLOW_LIBS) $(MACRO_LIBS))" \
+  "mode: reset" \
+  "reset: $(call eq_resets,$(4))" \
+  "reset_cycles: 1" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: $(call eq_quote,$(3))" \
+  $(if $(word 2,$(3)),"control_rule: off") \
+  "hints: ['in/stages']" \
+  "threads: $(5)" \
+  "budget_wall_s: $(2)" \
+  "log_file: eqcheck.log"
