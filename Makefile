@@ -270,6 +270,41 @@ mutants:
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
 	  $(if $(MUTANT_SKIP),--skip-ids $(subst $(eq_space),$(eq_comma),$(strip $(MUTANT_SKIP))))
 
+# Equivalence from reset of one mutated copy with the original, for the rows
+# of the mutant table that name a check file (dv/mutants/equiv/mNN.mk). The
+# runner calls it in the mutated copy, which holds the original sources in
+# gold/. The original is the reference and the mutant is synthesized, so the
+# check reads both as they are written. The check file sets CHECK_TOP (the
+# unit, or a wrapper around it in CHECK_WRAPPER), CHECK_FLIST (its block's
+# file list), CHECK_CLOCKS and CHECK_RESETS (active low, held for one clock).
+CHECK_ROW ?=
+CHECK_DIR := $(BUILD)/check
+CHECK_WALL ?= 1500
+CHECK_THREADS ?= 2
+ifneq ($(CHECK_ROW),)
+include $(CHECK_ROW)
+endif
+
+# $(call check_flist,folder): the file list of one side, under folder
+check_flist = printf '%s\n' -F $(abspath $(1)/$(CHECK_FLIST)) $(if $(CHECK_WRAPPER),$(abspath $(1)/$(CHECK_WRAPPER)))
+
+.PHONY: mutant-check
+mutant-check:
+	@test -n "$(CHECK_TOP)" || { echo "mutant-check: no CHECK_TOP in '$(CHECK_ROW)'"; exit 1; }
+	@rm -rf $(CHECK_DIR); mkdir -p $(CHECK_DIR)/synth $(CHECK_DIR)/eq/in
+	@$(call check_flist,gold) > $(CHECK_DIR)/gold.f
+	@$(call check_flist,.) > $(CHECK_DIR)/mutant.f
+	@echo "mutant-check: reference of the original"
+	@$(call EQ_REF,$(CHECK_DIR)/gold.f,$(CHECK_TOP),$(CHECK_DIR)/eq/in/ref.v) > $(CHECK_DIR)/ref.log 2>&1
+	@echo "mutant-check: synthesis of the mutant"
+	@$(call SYN_RUN_STAGED,$(CHECK_DIR)/mutant.f,$(CHECK_TOP),$(PNR_SDC),$(CHECK_DIR)/synth,$(CHECK_DIR)/eq/in/stages) \
+	  > $(CHECK_DIR)/synth.log 2>&1
+	@cp $(CHECK_DIR)/synth/$(CHECK_TOP).v $(CHECK_DIR)/eq/in/net.v
+	@$(call EQ_JOB_RESET,$(CHECK_TOP),$(CHECK_WALL),$(CHECK_CLOCKS),$(CHECK_RESETS),$(CHECK_THREADS)) \
+	  > $(CHECK_DIR)/eq/job.yaml
+	@echo "mutant-check: equivalence from reset"
+	@( $(call EQ_RUN,$(CHECK_DIR)/eq,timeout -k 60 $$(($(CHECK_WALL) + 300))) ) > $(CHECK_DIR)/eq/run.log 2>&1
+
 # Formal proofs at GF(16), four lanes and t up to 2 (dv/formal). A run
 # passes only when the prover says so, so a bound not reached fails.
 # rx-data_algebra (the codeword check) runs alone, by name.

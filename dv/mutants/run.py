@@ -19,9 +19,16 @@ HERE = pathlib.Path(__file__).resolve().parent
 SKIPPED = {"build", ".git"}
 
 # Waiver column of a row whose fault is shown equivalent instead of killed:
-# by eqy, which matches the two sides at ports and registers, or by sby,
-# which proves a harness of both sides from reset
-PROOF_PREFIXES = {"equivalent, proved by eqy:": "eqy", "equivalent, proved by sby:": "sby"}
+# by the project's equivalence checker from reset (make mutant-check), or,
+# where that was seen to fail, by eqy, which matches the two sides at ports
+# and registers, or by sby, which proves a harness of both sides from reset
+PROOF_PREFIXES = {
+    "equivalent, proved by the equivalence checker:": "check",
+    "equivalent, proved by eqy:": "eqy",
+    "equivalent, proved by sby:": "sby",
+}
+# Threads of one equivalence check
+CHECK_THREADS = 2
 # Sources the proofs read from the unchanged tree
 PROOF_SOURCES = ("rtl", "dv/models", "dv/mutants/equiv")
 # Partitions of one proof run at once
@@ -125,14 +132,19 @@ def run_proof(root, folder, prover, script, wall):
 
     The script reads the original from gold/ and the mutant from the folder
     itself, so the prover runs in the folder. Returns equivalent, not proved,
-    timeout or no eqy (no sby).
+    timeout, or no eqy (no sby) when the prover is missing.
     """
-    if shutil.which(prover) is None:
+    if prover != "check" and shutil.which(prover) is None:
         return f"no {prover}"
     gold = folder / "gold"
     for source in PROOF_SOURCES:
         shutil.copytree(root / source, gold / source, ignore=shutil.ignore_patterns("__pycache__"))
-    if prover == "eqy":
+    if prover == "check":
+        command = [
+            "make", "--no-print-directory", "mutant-check", f"CHECK_ROW={script}",
+            f"JOBS={CHECK_THREADS}", f"CHECK_THREADS={CHECK_THREADS}", f"CHECK_WALL={max(60, wall - 600)}",
+        ]
+    elif prover == "eqy":
         # Partitions are proved a few at a time, because the simulated rows
         # are done long before the largest proofs
         command = ["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "eqy", str(root / script)]
@@ -153,8 +165,9 @@ def run_proof(root, folder, prover, script, wall):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timeout"
-    # Both leave a file named after their verdict in their work folder
-    passed = status == 0 and (folder / prover / "PASS").exists()
+    # The check passes on its exit status alone. eqy and sby also leave a
+    # file named after their verdict in their work folder.
+    passed = status == 0 and (prover == "check" or (folder / prover / "PASS").exists())
     return "equivalent" if passed else "not proved"
 
 
