@@ -256,10 +256,9 @@ include dv/link/protocol/model.mk
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
 # Rows that survive and are neither proved nor waived yet, kept out of CI
-# and listed in the README's known issues: m77 and m90 change the reset
-# value of a register that is loaded again before any output reads it (the
-# remap's decode-stage SOC bit and the configuration record).
-MUTANT_SKIP ?= m77 m90
+# and listed in the README's known issues: m90 changes the reset value of
+# the configuration record, which is loaded again before it is taken.
+MUTANT_SKIP ?= m90
 MUTANT_WALL ?= 1800
 # Simulated time limit of one mutant run, in the simulator's time steps
 MUTANT_WATCHDOG ?= 100000000000
