@@ -1,25 +1,0 @@
-# Ingress word descriptor, default before every field is set
-[gold]
-read_slang -I gold/rtl/include gold/rtl/acf_compact.v gold/rtl/acf_ingress.v --top acf_ingress
-
-[gate]
-read_slang -I rtl/include rtl/acf_compact.v rtl/acf_ingress.v --top acf_ingress
-
-[script]
-prep -top acf_ingress
-memory_map
-opt_clean
-# Match on ports and register outputs only. Every other net gets a private
-# name, because a matched net in the mutated cone would fail on its own.
-select -set keep t:*dff* %co:+[Q] w:* %i
-rename -hide w:* @keep %d x:* %d
-
-# Partitions that SAT does not settle in time go to ABC
-[strategy sat]
-use sat
-depth 5
-timeout 30
-
-[strategy pdr]
-use sby
-engine abc pdr
