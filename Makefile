@@ -256,9 +256,8 @@ include dv/link/protocol/model.mk
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
 # Rows that survive and are neither proved nor waived yet, kept out of CI
-# and listed in the README's known issues: m90 changes the reset value of
-# the configuration record, which is loaded again before it is taken.
-MUTANT_SKIP ?= m90
+# and listed in the README's known issues (none at present)
+MUTANT_SKIP ?=
 MUTANT_WALL ?= 1800
 # Simulated time limit of one mutant run, in the simulator's time steps
 MUTANT_WATCHDOG ?= 100000000000

@@ -204,14 +204,24 @@ Mutants
 
 The block's rows are m64 to m95 of the project's mutant table, drawn from
 its units, half in control logic, and committed before any run. m69 left
-the table when its line in the FIFO went, and m94 and m95 were drawn in its
-place. Each runs against its unit's test (``make mutants``). 24 are killed,
-three are proved equivalent by eqy (m79, m92, m95), two are waived with
-their reasons in the table (m66, m88), and two survive (m77, m90). The two
-survivors change the reset value of a register that is loaded again before
-any output reads it. A proof needs a sequential check from reset, which the
-project's equivalence setup does not do, so they stay out of the CI run
-(``MUTANT_SKIP``) and are listed as known issues.
+the table when its line in the FIFO went (its test had killed it), and m94
+and m95 were drawn in its place. Each runs against its unit's test (``make
+mutants``). 24 are killed and 7 are proved equivalent, none is waived and
+none is left out of the run.
+
+Five rows are proved by the equivalence checker from reset (m79, m88, m92,
+m95, and m77 with the FIFO write data counted only while it is written), and
+two by SymbiYosys harnesses where the checker ran out of its budget. The
+harness of m66 (the deskew's marker time) proves every output equal from
+reset with every input free. The harness of m90 (the reset value of the held
+configuration record) holds the register unit, the statistics unit and the
+receive reset controller with both clocks free. It showed that the PHY side
+can take the held record in the last PHY cycle before its reset, after the
+clk side's reset has cleared the record, so it leaves that cycle out of the
+comparison of the statistics unit's configuration outputs. Their readers take
+them only at the next PHY edge, which resets them, and the two without a reset
+(``rmp_erase_s2`` and ``aln_diff_q``) are loaded again during the reset.
+``dv/mutants/README.rst`` describes each proof.
 
 What was not run
 ----------------
