@@ -221,8 +221,9 @@ units, half in control logic and half in the datapath. The first draw gave
 and m09, whose line went with the detect-only status change, and later
 draws added m31 to m33, so the table now holds 31 rows. ``make mutants``
 applies each to a copy of the sources and runs the test the table names.
-In the final ``make ci`` 26 rows were killed, 4 were proved equivalent by
-eqy (``dv/mutants/equiv``) and one is waived.
+26 rows are killed, 4 are proved equivalent and one is waived. m26 and m31
+are proved by the equivalence checker from reset, m28 and m30 by eqy, which
+stands in where the checker failed (``dv/mutants/README.rst``).
 
 Most of a row's time used to go to its test's vector generator, not to the
 simulation. The chien generator, for example, takes about 65 CPU seconds,
