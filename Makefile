@@ -287,7 +287,7 @@ endif
 check_flist = printf '%s\n' -F $(abspath $(1)/$(CHECK_FLIST)) $(if $(CHECK_WRAPPER),$(abspath $(1)/$(CHECK_WRAPPER)))
 
 .PHONY: mutant-check
-mutant-check:
+mutant-check: check-pdk
 	@test -n "$(CHECK_TOP)" || { echo "mutant-check: no CHECK_TOP in '$(CHECK_ROW)'"; exit 1; }
 	@rm -rf $(CHECK_DIR); mkdir -p $(CHECK_DIR)/synth $(CHECK_DIR)/eq/in
 	@$(call check_flist,gold) > $(CHECK_DIR)/gold.f
