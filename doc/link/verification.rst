@@ -350,16 +350,16 @@ Mutants
 
 Thirty rows of ``dv/mutants/mutants.tsv`` (m34 to m63) were drawn from the
 link's RTL with ``draw.py --under rtl/link``, half in control logic, and run
-against each unit's own test. 27 are killed, m48 and m62 change only the
-width of a zero extension and are proved equivalent from reset by the
-equivalence checker, and m43 is waived: it changes the reset value of the
-scheduler's token type register, which is written in every issue cycle
-before its valid bit rises and is never read before. It reaches only
-``line_tx_data`` in the third cycle after reset, while ``line_tx_valid`` is
-low, so a check must count the line data only with ``line_tx_valid``, and the
-checker ran out of its budget on that. When the order unit grew, m46's line moved past its
-drawn number and has a twin, so the runner takes the nearest of several
-equal lines.
+against each unit's own test. 27 are killed and 3 are proved equivalent. m48
+and m62 change only the width of a zero extension and are proved from reset
+by the equivalence checker. m43 changes the reset value of the scheduler's
+token type register, which is written in every issue cycle before its valid
+bit rises. It reaches only ``line_tx_data`` in the third cycle after reset,
+while ``line_tx_valid`` is low, so a SymbiYosys harness proves every output
+of the scheduler equal from reset with ``line_tx_data`` compared only while
+``line_tx_valid`` is high (``dv/mutants/README.rst``). When the order unit
+grew, m46's line moved past its drawn number and has a twin, so the runner
+takes the nearest of several equal lines.
 
 Gate level
 ----------
