@@ -216,10 +216,11 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults drawn with shuf across the
-units, half in control logic and half in the datapath. The first draw gave
-30 rows. Two rows have left the table since then, m16, which did not build,
-and m09, whose line went with the detect-only status change, and later
-draws added m31 to m33, so the table now holds 31 rows. ``make mutants``
+units, half in control logic and half in the datapath. The codec's first
+draw gave 30 rows. Two of them have left since then, m16, which did not
+build, and m09, whose line changed with the detect-only status change (it
+was killed before it left), and later draws added m31 to m33, so the
+codec's share now holds 31 rows. ``make mutants``
 applies each to a copy of the sources and runs the test the table names.
 26 rows are killed, 4 are proved equivalent and one is waived. m26 and m31
 are proved by the equivalence checker from reset, m28 and m30 by eqy, which
@@ -234,7 +235,7 @@ in the run on the unchanged sources, and every row of that test reads them
 verdict changes. ``results.tsv`` gives the build and run seconds of every
 row. One row (m17, the default of the Forney push rotation) is waived,
 because it is equivalent only while the Chien unit pushes at most LANES
-entries, and that proof takes about 47 CPU minutes.
+entries, and that proof takes about 80 CPU minutes on the current RTL.
 
 Coverage
 --------
@@ -525,8 +526,9 @@ machine). The rest of the time goes to work that no step can share:
 * The vector generators take about 11 CPU minutes. The chien generator
   alone takes about 65 CPU seconds a run, and the model cross-check's about
   90, most of it in field arithmetic in Python.
-* The four equivalence proofs of ``make mutants`` take 85 to 483 seconds
-  each, about two thirds of that step.
+* The equivalence proofs of ``make mutants`` took 85 to 483 seconds each
+  when all four codec rows ran in eqy, about two thirds of that step. Two of
+  them now run in the equivalence checker in about 40 seconds each.
 * The formal runs take about 7 CPU minutes, and the longest two (the data
   window run and the solver induction) about 4 each.
 

@@ -204,8 +204,8 @@ Mutants
 
 The block's rows are m64 to m95 of the project's mutant table, drawn from
 its units, half in control logic, and committed before any run. m69 left
-the table when its line in the FIFO went (its test had killed it), and m94
-and m95 were drawn in its place. Each runs against its unit's test (``make
+the table when its line in the FIFO changed with the receive reset (its
+test had killed it), and m94 and m95 were drawn in its place. Each runs against its unit's test (``make
 mutants``). 24 are killed and 7 are proved equivalent, none is waived and
 none is left out of the run.
 
