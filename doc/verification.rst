@@ -509,12 +509,14 @@ idle. An earlier run of the link layer without its coverage and proofs took
 20.7 minutes. The two-core run was not repeated with the link layer.
 
 With the lane block's lint, elaboration, tests and mutants, ``.ci/run`` in
-a fresh clone with an empty HOME on eight otherwise idle cores took 36.5
-minutes and 192 CPU minutes: ``lint`` 85 s, ``elab`` 8 s, ``mutants`` 525 s
-(90 of 92 rows), ``formal`` 448 s, ``coverage`` 706 s, ``test-rest`` 367 s
-(with the lane block's 72 tests) and ``timing`` 32 s; 248 passed and 0
-failed. The half hour that CI aims at is missed by about 6.5 minutes, most
-of it the lane block's tests and mutants.
+a fresh clone with an empty HOME on eight cores took 26.8 minutes and 139
+CPU minutes: ``lint`` 71 s, ``elab`` 4 s, ``mutants`` 289 s (all 92 rows,
+nine of them proved by the equivalence checker, two by eqy and three by
+SymbiYosys harnesses), ``formal`` 379 s, ``coverage`` 523 s, ``test-rest``
+282 s and ``timing`` 29 s; 248 passed and 0 failed. During its first part
+another proof ran beside it on up to four cores. The run before, with two
+rows skipped and the codec's proofs all in eqy, took 36.5 minutes on eight
+otherwise idle cores (``mutants`` 525 s).
 
 The two-core run misses the half hour that CI aims at by about 11 minutes.
 Moving the three longest top-level tests to the simulator took 15 minutes
