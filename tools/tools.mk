@@ -98,20 +98,23 @@ EQ_REF = $(GATESYN) ref --top $(2) -F $(1) $(addprefix --lib ,$(MACRO_LIBS)) \
 eq_quote = [$(subst $(eq_space),$(eq_comma) ,$(foreach word,$(1),'$(word)'))]
 eq_space := $(subst ,, )
 eq_comma := ,
-EQ_JOB = printf '%s\n' \
+
+# $(call eq_job,top,wall budget in s,further lines): the lines every job has
+eq_job = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
   "  - ['in/net.v', 'in/ref.v.boxes']" \
   "verilog_design1_top: '$(1)'" \
   "verilog_design2_top: '$(1)'" \
   "liberty_files: $(call eq_quote,$(SLOW_LIBS) $(MACRO_LIBS))" \
-  "mode: replace" \
   "golden_x: free" \
   "coarse_cells: true" \
-  "clock: ['clk']" \
   "hints: ['in/stages']" \
   "budget_wall_s: $(2)" \
-  "log_file: eqcheck.log"
+  "log_file: eqcheck.log" \
+  $(3)
+
+EQ_JOB = $(call eq_job,$(1),$(2),"mode: replace" "clock: ['clk']")
 
 # $(call EQ_RUN,folder,prefix): exits 0 only when the netlist is proved equal
 EQ_RUN = cd $(1) && $(2) $(EQCHECK) --config job.yaml
@@ -122,21 +125,5 @@ EQ_RUN = cd $(1) && $(2) $(EQCHECK) --config job.yaml
 # register that differs only in its reset value, or that synthesis merged,
 # is judged by what the outputs show from then on.
 eq_resets = {$(subst @, ,$(subst $(eq_space),$(eq_comma) ,$(foreach port,$(1),$(port):@0)))}
-EQ_JOB_RESET = printf '%s\n' \
-  "input_paths:" \
-  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-  "  - ['in/net.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(1)'" \
-  "verilog_design2_top: '$(1)'" \
-  "liberty_files: $(call eq_quote,$(SLOW_LIBS) $(MACRO_LIBS))" \
-  "mode: reset" \
-  "reset: $(call eq_resets,$(4))" \
-  "reset_cycles: 1" \
-  "golden_x: free" \
-  "coarse_cells: true" \
-  "clock: $(call eq_quote,$(3))" \
-  $(if $(word 2,$(3)),"control_rule: off") \
-  "hints: ['in/stages']" \
-  "threads: $(5)" \
-  "budget_wall_s: $(2)" \
-  "log_file: eqcheck.log"
+EQ_JOB_RESET = $(call eq_job,$(1),$(2),"mode: reset" "reset: $(call eq_resets,$(4))" "reset_cycles: 1" \
+  "clock: $(call eq_quote,$(3))" $(if $(word 2,$(3)),"control_rule: off") "threads: $(5)")
